@@ -1,0 +1,1 @@
+rtl/fmt/ura_fmt.sv

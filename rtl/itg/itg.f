@@ -1,0 +1,1 @@
+rtl/itg/ura_itg.sv

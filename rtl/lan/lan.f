@@ -1,0 +1,1 @@
+rtl/lan/ura_lan.sv

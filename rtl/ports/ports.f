@@ -1,0 +1,1 @@
+rtl/ports/ura_ports.sv

@@ -1,0 +1,1 @@
+rtl/prs/ura_prs.sv

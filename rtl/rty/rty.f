@@ -1,0 +1,1 @@
+rtl/rty/ura_rty.sv

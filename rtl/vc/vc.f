@@ -1,0 +1,1 @@
+rtl/vc/ura_vc.sv
