@@ -20,5 +20,23 @@ module ura_itg
     output ura_itg_evt_t itg_csr_evt
 );
 
+  ura_itg_enc u_enc (
+      .flit_in (rty_itg_flit_t3),
+      .fec_mode(lan_all_fec_mode),
+      .flit_out(itg_lan_flit_t3)
+  );
+
+  ura_itg_rx u_rx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lan_itg_valid_r2(lan_itg_valid_r2),
+      .lan_itg_flit_r2 (lan_itg_flit_r2),
+      .itg_rty_valid_r4(itg_rty_valid_r4),
+      .itg_rty_flit_r4 (itg_rty_flit_r4),
+      .itg_rty_ok_r4   (itg_rty_ok_r4),
+      .lan_all_fec_mode(lan_all_fec_mode),
+      .lan_all_down    (lan_all_down),
+      .itg_csr_evt     (itg_csr_evt)
+  );
 
 endmodule
