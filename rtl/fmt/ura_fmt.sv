@@ -1,6 +1,12 @@
 // Microcoded flit formatter
+//
+// We fetch the entry word of a dispatched record from the ROM in t1 and run
+// one word a cycle in t2, writing the slot straight into the two-flit packing
+// window. A taken branch annuls its word and spends one bubble fetching the
+// target, and a record accepted in that cycle waits in the hold register.
 module ura_fmt
   import ura_pkg::*;
+  import ura_fmt_rom_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -22,5 +28,179 @@ module ura_fmt
     output ura_fmt_evt_t fmt_csr_evt
 );
 
+  // ROM build check
+  localparam int unsigned ROM_FAULTS = fmt_rom_faults();
+  if (ROM_FAULTS != 0) begin : g_rom_check
+    $fatal(1, "Formatter ROM: %0d words can write past one payload", ROM_FAULTS);
+  end
+
+  fmt_fetch_t                         exec_q;
+  fmt_fetch_t                         fetch_next;
+  fmt_pc_t                            fetch_pc;
+  fmt_pc_t                            hold_pc_q;
+  fmt_pc_t                            redirect_pc_q;
+  ura_rec_image_t                     exec_rec_q;
+  ura_rec_image_t                     hold_rec_q;
+  ura_payload_t                       exec_slot_image;
+  logic           [ FMT_ACC_BITS-1:0] acc_q;
+  logic           [ FMT_ACC_BITS-1:0] acc_next;
+  logic           [FMT_FILL_BITS-1:0] exec_slot_len;
+  logic           [FMT_FILL_BITS-1:0] exec_len_bound;
+  logic           [FMT_FILL_BITS-1:0] open_slot_len;
+  logic                               exec_valid_q;
+  logic                               hold_valid_q;
+  logic                               redirect_q;
+  logic                               taken;
+  logic                               exec_taken;
+  logic                               exec_write;
+  logic                               exec_start;
+  logic                               exec_end;
+  logic                               exec_continues;
+  logic                               seq_busy;
+  logic                               issue_hold;
+  logic                               issue_new;
+  logic                               accept;
+  logic                               pack_room;
+  logic                               pack_slot_open;
+  logic                               pack_overflow;
+  logic                               slot_overrun;
+  logic                               overrun;
+
+  // Dispatch handshake
+  assign exec_continues = exec_valid_q && !exec_q.word.end_prog;
+  assign seq_busy = redirect_q || exec_continues;
+  assign fmt_vc_ready_t1 = !lan_all_down && !hold_valid_q && !seq_busy && pack_room;
+  assign accept = vc_fmt_valid_t1 && fmt_vc_ready_t1;
+
+  // Next word
+  always_comb begin
+    if (redirect_q) fetch_pc = redirect_pc_q;
+    else if (exec_continues) fetch_pc = exec_q.pc + 1'b1;
+    else if (hold_valid_q) fetch_pc = hold_pc_q;
+    else fetch_pc = fmt_entry(vc_fmt_chan_t1, lan_all_fec_mode);
+  end
+  assign fetch_next = fmt_fetch(fetch_pc);
+
+  assign exec_taken = exec_valid_q && taken;
+  assign issue_hold = !seq_busy && hold_valid_q && pack_room;
+  assign issue_new  = !seq_busy && !hold_valid_q && accept;
+
+  // Sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_valid_q <= 1'b0;
+      redirect_q <= 1'b0;
+      redirect_pc_q <= '0;
+      hold_valid_q <= 1'b0;
+      hold_pc_q <= '0;
+    end else if (lan_all_down) begin
+      exec_valid_q <= 1'b0;
+      redirect_q <= 1'b0;
+      redirect_pc_q <= '0;
+      hold_valid_q <= 1'b0;
+      hold_pc_q <= '0;
+    end else begin
+      redirect_q <= exec_taken;
+      redirect_pc_q <= exec_q.word.target;
+      exec_valid_q <= !exec_taken && (redirect_q || exec_continues || issue_hold || issue_new);
+      if (exec_taken && accept) begin
+        hold_valid_q <= 1'b1;
+        hold_pc_q <= fetch_next.pc;
+      end else if (issue_hold && !exec_taken) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Word and record registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_q <= '0;
+    end else begin
+      exec_q <= fetch_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_rec_q <= '0;
+    end else if (!exec_taken && (issue_hold || issue_new)) begin
+      exec_rec_q <= issue_hold ? hold_rec_q : vc_fmt_rec_t1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_rec_q <= '0;
+    end else if (accept) begin
+      hold_rec_q <= vc_fmt_rec_t1;
+    end
+  end
+
+  // Accumulator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= '0;
+    end else if (lan_all_down) begin
+      acc_q <= '0;
+    end else if (exec_valid_q) begin
+      acc_q <= acc_next;
+    end
+  end
+
+  // Execute
+  ura_fmt_slot u_slot (
+      .word(exec_q.word),
+      .rotate(exec_q.rotate),
+      .bulk_rotate(exec_q.bulk_rotate),
+      .rec(exec_rec_q),
+      .acc(acc_q),
+      .open_slot_len(open_slot_len),
+      .fec_mode(lan_all_fec_mode),
+      .taken(taken),
+      .acc_next(acc_next),
+      .slot_len(exec_slot_len),
+      .slot_image(exec_slot_image),
+      .overrun(slot_overrun)
+  );
+
+  assign exec_write = exec_valid_q && !taken;
+  assign exec_start = exec_write && exec_q.word.slot_start;
+  assign exec_end = exec_write && exec_q.word.end_prog;
+  assign exec_len_bound = exec_valid_q ? exec_q.len_bound : '0;
+
+  // Packing window
+  ura_fmt_pack u_pack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .exec_write(exec_write),
+      .exec_start(exec_start),
+      .exec_end(exec_end),
+      .exec_slot_len(exec_slot_len),
+      .exec_slot_image(exec_slot_image),
+      .exec_len_bound(exec_len_bound),
+      .pack_room(pack_room),
+      .pack_slot_open(pack_slot_open),
+      .pack_open_slot_len(open_slot_len),
+      .pack_overflow(pack_overflow),
+      .fmt_rty_valid_t3(fmt_rty_valid_t3),
+      .fmt_rty_payload_t3(fmt_rty_payload_t3),
+      .fmt_rty_credit_t3(fmt_rty_credit_t3),
+      .rty_fmt_take_t3(rty_fmt_take_t3),
+      .rty_fmt_credit_due(rty_fmt_credit_due),
+      .lan_all_fec_mode(lan_all_fec_mode),
+      .lan_all_down(lan_all_down)
+  );
+
+  // Overrun event
+  assign overrun = (exec_write && (exec_start || pack_slot_open) && slot_overrun) || pack_overflow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fmt_csr_evt <= '0;
+    end else begin
+      fmt_csr_evt.rom_overrun <= overrun && !lan_all_down;
+    end
+  end
 
 endmodule

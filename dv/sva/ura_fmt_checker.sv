@@ -1,0 +1,139 @@
+// Formatter handshake and window invariants
+module ura_fmt_checker
+  import ura_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic vc_fmt_valid_t1,
+    input logic fmt_vc_ready_t1,
+    input logic fmt_rty_valid_t3,
+    input ura_payload_t fmt_rty_payload_t3,
+    input logic fmt_rty_credit_t3,
+    input logic rty_fmt_take_t3,
+    input ura_fec_e lan_all_fec_mode,
+    input logic lan_all_down,
+    input ura_fmt_evt_t fmt_csr_evt,
+    input logic exec_start,
+    input logic exec_end
+);
+
+  localparam int unsigned CREDIT_BITS = URA_CREDIT_BYTES * 8;
+  localparam int unsigned FEC_PAYLOAD_BITS = URA_PAYLOAD_FEC_BYTES * 8;
+  localparam int unsigned INFLIGHT_MAX = 2;
+
+  logic handed;
+  logic accept;
+  logic [1:0] inflight_q;
+  logic slot_started_q;
+
+  assign handed = fmt_rty_valid_t3 && rty_fmt_take_t3;
+  assign accept = vc_fmt_valid_t1 && fmt_vc_ready_t1;
+
+  // Records accepted but not yet finished
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else if (lan_all_down) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + 2'(accept) - 2'(exec_end);
+    end
+  end
+
+  // Slot opened by the program now running
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_started_q <= 1'b0;
+    end else if (lan_all_down || exec_end) begin
+      slot_started_q <= 1'b0;
+    end else if (exec_start) begin
+      slot_started_q <= 1'b1;
+    end
+  end
+
+  // Dispatch
+  a_no_ready_when_down :
+  assert property (@(posedge clk) disable iff (!rst_n) lan_all_down |-> !fmt_vc_ready_t1);
+
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= 2'(INFLIGHT_MAX));
+
+  a_end_needs_record :
+  assert property (@(posedge clk) disable iff (!rst_n) exec_end |-> inflight_q != '0);
+
+  a_one_slot_per_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exec_start |-> inflight_q != '0 && !slot_started_q);
+
+  // Front flit handshake
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+      fmt_rty_valid_t3 && !rty_fmt_take_t3 |=> lan_all_down || fmt_rty_valid_t3);
+
+  a_front_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+      !handed |=> lan_all_down ||
+          ((fmt_rty_payload_t3 & $past(
+      fmt_rty_payload_t3
+  )) == $past(
+      fmt_rty_payload_t3
+  )));
+
+  a_take_without_valid_harmless :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+      rty_fmt_take_t3 && !fmt_rty_valid_t3 |=> lan_all_down ||
+          (((fmt_rty_payload_t3 & $past(
+      fmt_rty_payload_t3
+  )) == $past(
+      fmt_rty_payload_t3
+  )) && ($past(
+      fmt_rty_credit_t3
+  ) -> fmt_rty_credit_t3)));
+
+  a_credit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+      !handed && fmt_rty_credit_t3 |=> lan_all_down || fmt_rty_credit_t3);
+
+  // Credit block reserved only when the flit is opened
+  a_credit_at_open :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+      !handed && !fmt_rty_credit_t3 |=> lan_all_down || !fmt_rty_credit_t3 ||
+          $past(
+      fmt_rty_payload_t3
+  ) == '0);
+
+  a_credit_block_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fmt_rty_credit_t3 |-> fmt_rty_payload_t3[CREDIT_BITS-1:0] == '0);
+
+  // Payload past a FEC-on flit stays zero
+  a_fec_tail_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lan_all_fec_mode == URA_FEC_SSC3 |->
+          fmt_rty_payload_t3[URA_PAYLOAD_BITS-1:FEC_PAYLOAD_BITS] == '0);
+
+  // Link down clears the window
+  a_down_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lan_all_down |=> !fmt_rty_valid_t3 && fmt_rty_payload_t3 == '0 && !fmt_rty_credit_t3);
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !fmt_csr_evt.rom_overrun);
+
+endmodule
+
+bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .vc_fmt_valid_t1(vc_fmt_valid_t1),
+    .fmt_vc_ready_t1(fmt_vc_ready_t1),
+    .fmt_rty_valid_t3(fmt_rty_valid_t3),
+    .fmt_rty_payload_t3(fmt_rty_payload_t3),
+    .fmt_rty_credit_t3(fmt_rty_credit_t3),
+    .rty_fmt_take_t3(rty_fmt_take_t3),
+    .lan_all_fec_mode(lan_all_fec_mode),
+    .lan_all_down(lan_all_down),
+    .fmt_csr_evt(fmt_csr_evt),
+    .exec_start(exec_start),
+    .exec_end(exec_end)
+);
