@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/vc/vc.f
+dv/sva/ura_vc_checker.sv
+dv/unit/vc/tb_vc.sv
