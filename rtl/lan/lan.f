@@ -1,1 +1,6 @@
+rtl/lan/ura_lan_pkg.sv
+rtl/lan/ura_lan_rx_lane.sv
+rtl/lan/ura_lan_rx.sv
+rtl/lan/ura_lan_tx.sv
+rtl/lan/ura_lan_ctrl.sv
 rtl/lan/ura_lan.sv

@@ -1,6 +1,7 @@
 // Lane training, deskew, striping and link state
 module ura_lan
   import ura_pkg::*;
+  import ura_lan_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -36,5 +37,138 @@ module ura_lan
     output ura_lan_evt_t lan_csr_evt
 );
 
+  ura_link_state_e ctl_state;
+  logic ctl_rx_framing_enable;
+  ura_lan_cfg_rec_t ctl_tx_cfg_rec;
+  ura_fec_e ctl_fec_mode;
+  logic ctl_evt_trained;
+  logic ctl_evt_down;
+  logic ctl_evt_train_timeout;
+
+  logic rx_ctl_locked;
+  logic rx_ctl_peer_locked;
+  logic rx_ctl_aligned;
+  logic rx_ctl_peer_aligned;
+  logic rx_ctl_cfg_valid;
+  ura_lan_cfg_rec_t rx_ctl_cfg_rec;
+  logic rx_ctl_framing;
+  logic rx_ctl_link_lost;
+  ura_lan_mask_t rx_ctl_good_lanes;
+  ura_lan_mask_t rx_ctl_locked_lanes;
+  logic rx_ctl_reversed;
+  ura_lan_mask_t rx_csr_marker_err;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  ura_lan_mask_t rx_fifo_overflow;
+  logic rx_marker_beat_r2;
+  logic [URA_LAN_INTERVAL_BITS-1:0] rx_beat_index_r1;
+
+  logic tx_flit_valid_t4;
+  logic tx_marker_load;
+  logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */  // peer E acceptance matters only for recovery
+  logic unused_peer_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_peer_ok = rty_lan_peer_ok;
+
+  ura_lan_ctrl u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_all_cfg(csr_all_cfg),
+      .prt_lan_fatal(prt_lan_fatal),
+      .rx_ctl_locked(rx_ctl_locked),
+      .rx_ctl_peer_locked(rx_ctl_peer_locked),
+      .rx_ctl_aligned(rx_ctl_aligned),
+      .rx_ctl_peer_aligned(rx_ctl_peer_aligned),
+      .rx_ctl_cfg_valid(rx_ctl_cfg_valid),
+      .rx_ctl_cfg_rec(rx_ctl_cfg_rec),
+      .rx_ctl_framing(rx_ctl_framing),
+      .rx_ctl_link_lost(rx_ctl_link_lost),
+      .rx_ctl_good_lanes(rx_ctl_good_lanes),
+      .rty_lan_rx_expected(rty_lan_rx_expected),
+      .vc_lan_own_depth(vc_lan_own_depth),
+      .ctl_state(ctl_state),
+      .ctl_rx_framing_enable(ctl_rx_framing_enable),
+      .ctl_tx_cfg_rec(ctl_tx_cfg_rec),
+      .ctl_fec_mode(ctl_fec_mode),
+      .lan_rty_peer_expected(lan_rty_peer_expected),
+      .lan_rty_peer_valid(lan_rty_peer_valid),
+      .lan_vc_peer_depth(lan_vc_peer_depth),
+      .lan_vc_peer_valid(lan_vc_peer_valid),
+      .ctl_evt_trained(ctl_evt_trained),
+      .ctl_evt_down(ctl_evt_down),
+      .ctl_evt_train_timeout(ctl_evt_train_timeout)
+  );
+
+  ura_lan_tx u_tx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phy_tx_data(phy_tx_data),
+      .phy_tx_ready(phy_tx_ready),
+      .rty_lan_valid_t3(rty_lan_valid_t3),
+      .itg_lan_flit_t3(itg_lan_flit_t3),
+      .lan_rty_ready_t3(lan_rty_ready_t3),
+      .ctl_tx_state(ctl_state),
+      .rx_tx_locked(rx_ctl_locked),
+      .rx_tx_aligned(rx_ctl_aligned),
+      .ctl_tx_cfg_rec(ctl_tx_cfg_rec),
+      .csr_tx_marker_interval(csr_all_cfg.marker_interval),
+      .tx_flit_valid_t4(tx_flit_valid_t4),
+      .tx_marker_load(tx_marker_load),
+      .tx_beat_index(tx_beat_index)
+  );
+
+  ura_lan_rx u_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phy_rx_data(phy_rx_data),
+      .phy_rx_valid(phy_rx_valid),
+      .ctl_rx_state(ctl_state),
+      .ctl_rx_framing_enable(ctl_rx_framing_enable),
+      .csr_rx_marker_interval(csr_all_cfg.marker_interval),
+      .rx_ctl_locked(rx_ctl_locked),
+      .rx_ctl_peer_locked(rx_ctl_peer_locked),
+      .rx_ctl_aligned(rx_ctl_aligned),
+      .rx_ctl_peer_aligned(rx_ctl_peer_aligned),
+      .rx_ctl_cfg_valid(rx_ctl_cfg_valid),
+      .rx_ctl_cfg_rec(rx_ctl_cfg_rec),
+      .rx_ctl_framing(rx_ctl_framing),
+      .rx_ctl_link_lost(rx_ctl_link_lost),
+      .rx_ctl_good_lanes(rx_ctl_good_lanes),
+      .rx_ctl_locked_lanes(rx_ctl_locked_lanes),
+      .rx_ctl_reversed(rx_ctl_reversed),
+      .rx_csr_marker_err(rx_csr_marker_err),
+      .lan_itg_valid_r2(lan_itg_valid_r2),
+      .lan_itg_flit_r2(lan_itg_flit_r2),
+      .rx_fifo_overflow(rx_fifo_overflow),
+      .rx_marker_beat_r2(rx_marker_beat_r2),
+      .rx_beat_index_r1(rx_beat_index_r1)
+  );
+
+  // Link state and status
+  assign lan_all_down = (ctl_state == URA_LINK_DOWN);
+  assign lan_all_active = (ctl_state == URA_LINK_ACTIVE);
+  assign lan_all_fec_mode = ctl_fec_mode;
+
+  always_comb begin
+    lan_csr_status = '0;
+    lan_csr_status.state = ctl_state;
+    lan_csr_status.tx_width = URA_WIDTH_16;
+    lan_csr_status.rx_width = URA_WIDTH_16;
+    lan_csr_status.fec_mode = ctl_fec_mode;
+    lan_csr_status.rx_good_lanes = rx_ctl_good_lanes;
+    lan_csr_status.rx_locked_lanes = rx_ctl_locked_lanes;
+    lan_csr_status.rx_reversed = rx_ctl_reversed;
+  end
+
+  always_comb begin
+    lan_csr_evt = '0;
+    lan_csr_evt.trained = ctl_evt_trained;
+    lan_csr_evt.recovery = 1'b0;
+    lan_csr_evt.down = ctl_evt_down;
+    lan_csr_evt.train_timeout = ctl_evt_train_timeout;
+    lan_csr_evt.marker_err = rx_csr_marker_err;
+  end
 
 endmodule

@@ -1,0 +1,148 @@
+// Assertions for the lanes unit
+module ura_lan_checker
+  import ura_pkg::*;
+  import ura_lan_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input ura_link_state_e ctl_state,
+    input ura_csr_cfg_t csr_all_cfg,
+    input logic phy_tx_ready,
+    input logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] phy_tx_data,
+    input logic rty_lan_valid_t3,
+    input logic lan_rty_ready_t3,
+    input logic tx_flit_valid_t4,
+    input logic tx_marker_load,
+    input logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index,
+    input ura_lan_mask_t rx_fifo_overflow,
+    input logic rx_marker_beat_r2,
+    input logic rx_ctl_framing,
+    input logic [URA_LAN_INTERVAL_BITS-1:0] rx_beat_index_r1,
+    input logic lan_itg_valid_r2,
+    input logic lan_all_down,
+    input logic lan_all_active,
+    input logic lan_rty_peer_valid,
+    input logic lan_vc_peer_valid
+);
+
+  ura_link_state_e state_prev_q;
+  logic active;
+  logic flit_load;
+  logic [URA_NUM_PHY_LANES-1:0] marker_lanes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_prev_q <= URA_LINK_DOWN;
+    end else begin
+      state_prev_q <= ctl_state;
+    end
+  end
+
+  function automatic logic legal_step(ura_link_state_e from, ura_link_state_e to);
+    case (from)
+      URA_LINK_DOWN:   return to inside {URA_LINK_DOWN, URA_LINK_TRAIN};
+      URA_LINK_TRAIN:  return to inside {URA_LINK_TRAIN, URA_LINK_DESKEW, URA_LINK_DOWN};
+      URA_LINK_DESKEW: return to inside {URA_LINK_DESKEW, URA_LINK_CONFIG, URA_LINK_DOWN};
+      URA_LINK_CONFIG: return to inside {URA_LINK_CONFIG, URA_LINK_ACTIVE, URA_LINK_DOWN};
+      URA_LINK_ACTIVE: return to inside {URA_LINK_ACTIVE, URA_LINK_DOWN};
+      default:         return 1'b0;
+    endcase
+  endfunction
+
+  assign active = (ctl_state == URA_LINK_ACTIVE);
+  assign flit_load = phy_tx_ready && active && (tx_beat_index != '0);
+
+  always_comb begin
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      marker_lanes[lane] = (phy_tx_data[lane][31:24] == URA_LAN_TAG_MARKER) &&
+          (phy_tx_data[lane][23:19] == ura_lan_index_t'(lane)) && (phy_tx_data[lane][18:16] == '0);
+    end
+  end
+
+  // Link state
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) legal_step(state_prev_q, ctl_state));
+
+  a_state_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lan_all_down == (ctl_state == URA_LINK_DOWN)) && (lan_all_active == active));
+
+  a_peer_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lan_rty_peer_valid || lan_vc_peer_valid) |-> active && (state_prev_q == URA_LINK_CONFIG));
+
+  // Flit register handshake
+  a_ready_active :
+  assert property (@(posedge clk) disable iff (!rst_n) lan_rty_ready_t3 |-> active);
+
+  a_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) lan_rty_ready_t3 |-> rty_lan_valid_t3);
+
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lan_rty_ready_t3 |-> !tx_flit_valid_t4 || flit_load);
+
+  a_flit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && tx_flit_valid_t4 && !flit_load |=> tx_flit_valid_t4 || !active);
+
+  a_flit_ready_at_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_load |-> tx_flit_valid_t4);
+
+  // Marker beat positions
+  a_tx_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active |-> tx_beat_index <= csr_all_cfg.marker_interval);
+
+  a_tx_marker_word :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_marker_load |=> &marker_lanes);
+
+  a_tx_marker_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_ready && active && (tx_beat_index == csr_all_cfg.marker_interval) |=>
+      (tx_beat_index == '0));
+
+  a_tx_spare_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_load |=> (phy_tx_data[URA_NUM_PHY_LANES-1] == '0) &&
+      (phy_tx_data[URA_NUM_PHY_LANES-2] == '0));
+
+  a_rx_marker_framed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_marker_beat_r2 |-> rx_ctl_framing && !lan_itg_valid_r2);
+
+  a_rx_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_ctl_framing |-> rx_beat_index_r1 <= csr_all_cfg.marker_interval);
+
+  a_rx_flit_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) lan_itg_valid_r2 |-> $past(rx_ctl_framing));
+
+  // Deskew FIFOs
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_fifo_overflow == '0);
+
+endmodule
+
+bind ura_lan ura_lan_checker u_ura_lan_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctl_state(ctl_state),
+    .csr_all_cfg(csr_all_cfg),
+    .phy_tx_ready(phy_tx_ready),
+    .phy_tx_data(phy_tx_data),
+    .rty_lan_valid_t3(rty_lan_valid_t3),
+    .lan_rty_ready_t3(lan_rty_ready_t3),
+    .tx_flit_valid_t4(tx_flit_valid_t4),
+    .tx_marker_load(tx_marker_load),
+    .tx_beat_index(tx_beat_index),
+    .rx_fifo_overflow(rx_fifo_overflow),
+    .rx_marker_beat_r2(rx_marker_beat_r2),
+    .rx_ctl_framing(rx_ctl_framing),
+    .rx_beat_index_r1(rx_beat_index_r1),
+    .lan_itg_valid_r2(lan_itg_valid_r2),
+    .lan_all_down(lan_all_down),
+    .lan_all_active(lan_all_active),
+    .lan_rty_peer_valid(lan_rty_peer_valid),
+    .lan_vc_peer_valid(lan_vc_peer_valid)
+);

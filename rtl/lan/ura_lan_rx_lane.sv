@@ -1,0 +1,169 @@
+// One receive lane: input register, training lock and deskew FIFO
+module ura_lan_rx_lane
+  import ura_pkg::*;
+  import ura_lan_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input ura_lan_word_t phy_rx_data,
+    input logic phy_rx_valid,
+
+    input logic lock_clear,
+    input logic lock_enable,
+    input logic fifo_clear,
+    input logic fifo_write_enable,
+    input logic fifo_pop,
+
+    output ura_lan_word_t lane_word_r1,
+    output logic lane_valid_r1,
+    output logic locked_straight,
+    output logic locked_reversed,
+    output logic head_valid,
+    output ura_lan_word_t head_word,
+    output logic head_deskew,
+    output logic [URA_LAN_FIFO_COUNT_BITS-1:0] fifo_count,
+    output logic fifo_overflow
+);
+
+  localparam ura_lan_index_t StraightLane = ura_lan_index_t'(LANE);
+  localparam ura_lan_index_t MirrorLane = ura_lan_index_t'(URA_NUM_PHY_LANES - 1 - LANE);
+  localparam int unsigned RunBits = $clog2(URA_LAN_LOCK_WORDS + 1);
+  localparam int unsigned PtrBits = $clog2(URA_LAN_FIFO_DEPTH);
+
+  ura_lan_word_t lane_word_q;
+  logic lane_valid_q;
+  logic lane_deskew_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the CRC is checked on the whole word
+  ura_lan_ctl_word_t train_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic train_good;
+  logic train_follows;
+  logic [RunBits-1:0] run_q;
+  ura_lan_index_t last_lane_q;
+  ura_lan_count_t last_count_q;
+  logic locked_q;
+  logic reversed_q;
+
+  ura_lan_word_t fifo_mem_q[URA_LAN_FIFO_DEPTH];
+  logic fifo_deskew_q[URA_LAN_FIFO_DEPTH];
+  logic [PtrBits-1:0] wr_ptr_q;
+  logic [PtrBits-1:0] rd_ptr_q;
+  logic [URA_LAN_FIFO_COUNT_BITS-1:0] count_q;
+  logic fifo_write;
+  logic fifo_empty;
+  logic fifo_full;
+  logic bypass_pop;
+  logic store;
+  logic stored_pop;
+
+  // Lane input register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= 1'b0;
+    end else begin
+      lane_valid_q <= phy_rx_valid;
+    end
+  end
+
+  // Deskew words are recognized ahead of the FIFO to keep the CRC off the
+  // alignment path.
+  always_ff @(posedge clk) begin
+    if (phy_rx_valid) begin
+      lane_word_q   <= phy_rx_data;
+      lane_deskew_q <= (phy_rx_data[31:24] == URA_LAN_TAG_DESKEW) && ura_lan_crc_ok(phy_rx_data);
+    end
+  end
+
+  assign lane_word_r1 = lane_word_q;
+  assign lane_valid_r1 = lane_valid_q;
+
+  // Training word lock
+  assign train_word = lane_word_q;
+  assign train_good = (train_word.tag == URA_LAN_TAG_TRAIN) && ura_lan_crc_ok(
+      lane_word_q
+  ) && ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
+  assign train_follows = (run_q != '0) && (train_word.lane == last_lane_q) &&
+      (train_word.count == last_count_q + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+      last_lane_q <= '0;
+      last_count_q <= '0;
+      locked_q <= 1'b0;
+      reversed_q <= 1'b0;
+    end else if (lock_clear) begin
+      run_q <= '0;
+      last_lane_q <= '0;
+      last_count_q <= '0;
+      locked_q <= 1'b0;
+      reversed_q <= 1'b0;
+    end else if (lock_enable && lane_valid_q && !locked_q) begin
+      last_lane_q  <= train_word.lane;
+      last_count_q <= train_word.count;
+      if (!train_good) begin
+        run_q <= '0;
+      end else if (!train_follows) begin
+        run_q <= RunBits'(1);
+      end else begin
+        run_q <= run_q + 1'b1;
+        if (run_q == RunBits'(URA_LAN_LOCK_WORDS - 1)) begin
+          locked_q   <= 1'b1;
+          reversed_q <= (train_word.lane != StraightLane);
+        end
+      end
+    end
+  end
+
+  assign locked_straight = locked_q && !reversed_q;
+  assign locked_reversed = locked_q && reversed_q;
+
+  // Deskew FIFO. An empty FIFO shows the input register as its head, so the
+  // last lane of a beat costs no extra cycle.
+  assign fifo_write = fifo_write_enable && lane_valid_q;
+  assign fifo_empty = (count_q == '0);
+  assign fifo_full = (count_q == URA_LAN_FIFO_COUNT_BITS'(URA_LAN_FIFO_DEPTH));
+  assign head_valid = !fifo_empty || fifo_write;
+  assign head_word = fifo_empty ? lane_word_q : fifo_mem_q[rd_ptr_q];
+  assign head_deskew = fifo_empty ? lane_deskew_q : fifo_deskew_q[rd_ptr_q];
+  assign bypass_pop = fifo_pop && fifo_empty;
+  assign stored_pop = fifo_pop && !fifo_empty;
+  assign store = fifo_write && !bypass_pop && (!fifo_full || stored_pop);
+  assign fifo_overflow = fifo_write && fifo_full && !stored_pop;
+  assign fifo_count = count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (fifo_clear) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (store) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (stored_pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      if (store && !stored_pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (!store && stored_pop) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      fifo_mem_q[wr_ptr_q] <= lane_word_q;
+      fifo_deskew_q[wr_ptr_q] <= lane_deskew_q;
+    end
+  end
+
+endmodule
