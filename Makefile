@@ -15,7 +15,7 @@ MACRO_F := syn/sram_models.f
 TB_F := dv/tb/tb.f
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 
-VL_COMMON := -Wall --top-module ura_top -f $(RTL_F)
+VL_COMMON := -Wall --top-module ura_top rtl/lint.vlt -f $(RTL_F)
 VL_SIM := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -CFLAGS "-O2" -CFLAGS "-std=c++17"
 

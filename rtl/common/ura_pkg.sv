@@ -190,10 +190,10 @@ package ura_pkg;
   // control in lane 7 from bit 8. A count of zero means a full chunk.
   localparam int unsigned URA_STRM_CHUNK_BYTES = 57;
   typedef struct packed {
-    logic [5:0]                      split;
-    logic                            eop;
-    logic                            sop;
-    logic [5:0]                      count;
+    logic [5:0]                        split;
+    logic [5:0]                        count;
+    logic                              eop;
+    logic                              sop;
     logic [URA_STRM_CHUNK_BYTES*8-1:0] data;
   } ura_strm_rec_t;
 

@@ -1,0 +1,128 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row below is a case they could show failing,
+with the fix now in the design and the test or run that covers it. A second
+review of the plan added rows 10 to 14. "Not written yet" means the covering
+test belongs to a part of the block that is not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - A piggybacked ACK count overflowed, and a running-sum pointer went stale
+       across sequence wrap: after 266 NULL flits one side retired 5 flits
+       early and could no longer serve a NAK for them.
+     - high
+     - The ACK field is absolute (E mod 64 in 6 bits), written after the
+       replay multiplexer on every flit and taken from any flit that passes
+       CRC. At most 63 flits are unacknowledged. There is no second pointer.
+     - TESTS_ROW1
+   * - 2
+     - The peer could not tell a fresh link-up from recovery, so after a
+       one-sided restart old read data could answer a new read with the same
+       ID.
+     - high
+     - CONFIG carries a fresh-start flag. A side in RECOVERY that sees it, or
+       a peer E outside its window, takes the DOWN actions first.
+     - TESTS_ROW2
+   * - 3
+     - Credit returns used the single dispatch slot, so streams in both
+       directions settled near 49% of capacity and responses starved behind
+       credit slots.
+     - high
+     - Absolute freed counts travel in a credit block in every NULL and NAK
+       flit and in DATA_CREDIT flits, written by the retry unit at send time
+       and removed before the parser.
+     - TESTS_ROW3
+   * - 4
+     - The transmit budget failed for two-word programs, held flits and
+       marker collisions, and the second slot of a flit was framed at 9 cycles.
+     - high
+     - Port input registers feed the scheduler directly, default programs are
+       one word, the front flit is handed over at every flit slot, markers
+       never delay a flit on an idle link by more than one cycle, and the
+       parser frames and extracts in one cycle.
+     - TESTS_ROW4
+   * - 5
+     - A fixed slot length forced a full-size last stream chunk, giving 93.4%
+       goodput for 1 KB packets.
+     - high
+     - A table entry can take the slot length from a slot field, and the bulk
+       move length can come from the record.
+     - TESTS_ROW5
+   * - 6
+     - A FEC-off chunk needed two microcode words, halving goodput.
+     - medium
+     - Insert takes its source from the accumulator, a record field or an
+       immediate, so the chunk is one word.
+     - TESTS_ROW6
+   * - 7
+     - A 64-byte slot could span three flits, which neither the packing
+       window nor the parser could reach.
+     - medium
+     - A slot is at most one payload long, table writes over it get PSLVERR,
+       and the microcode build checks it.
+     - TESTS_ROW7
+   * - 8
+     - A link-down in mid-packet merged or split stream packets.
+     - medium
+     - The stream output closes an open packet with a truncated ``tlast``
+       beat, and the stream input discards beats up to the ``tlast`` of a
+       packet open at DOWN.
+     - TESTS_ROW8
+   * - 9
+     - The FEC mode could change in RECOVERY over a kept replay buffer, and
+       stored flits would be replayed in the wrong layout.
+     - medium
+     - The FEC mode is latched at a fresh start and changes only through DOWN.
+     - TESTS_ROW9
+   * - 10
+     - Write data accepted ahead of its address was orphaned at DOWN, so the
+       memory paired it with the next write's address and every later write
+       stored the data of the one before.
+     - high
+     - The manager drives W beats of a burst only once its AW is on AWVALID
+       and holds that AW through DOWN until it is accepted. The subordinate
+       accepts W beats only after their AW.
+     - TESTS_ROW10
+   * - 11
+     - Payload that matched a marker or training word was removed by the
+       receiver, and each replay repeated the fault, so the link hung.
+     - high
+     - Markers are sent at fixed beat positions counted from the end of
+       CONFIG, between whole flits, and the receiver looks for markers and
+       training words only there.
+     - TESTS_ROW11
+   * - 12
+     - At a bit error rate of 1e-5 about 8% of marker checks fail on a healthy
+       lane, so a plain error count marked every lane failed within a
+       millisecond and the link went DOWN.
+     - high
+     - A lane fails only when more than ``MARKER_ERR_LIMIT`` (32) of 64
+       consecutive marker checks fail, and the count restarts every window of
+       64 markers.
+     - TESTS_ROW12
+   * - 13
+     - One slot per cycle limited 1 KB stream packets to 93.8% goodput,
+       because the short last chunk used a whole cycle.
+     - high
+     - A stream chunk slot with full control (type 11) carries the tail of
+       one packet and the head of the next, so chunks stay full while packets
+       follow each other.
+     - TESTS_ROW13
+   * - 14
+     - After a reset of one adapter alone, its own AXI memory could return old
+       data for a new read, and a cut-off write burst took its last beats from
+       the next write.
+     - medium
+     - The specification requires the logic attached to an adapter's ports to
+       be reset with it, and the testbench resets them together.
+     - TESTS_ROW14

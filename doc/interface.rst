@@ -1,0 +1,719 @@
+Uranophane-D2D interface specification
+======================================
+
+Uranophane-D2D is a symmetric die-to-die link adapter. Two copies face each
+other across 16 data lanes and 2 spare lanes in each direction, and carry AXI4,
+AXI4-Stream and message traffic in 64-byte flits. This document specifies what
+is seen at the ports, on the lanes and in the registers. It is written so that
+the block can be verified from it alone.
+
+Everything runs on one clock, the adapter clock (64 MHz, 15.625 ns), and every
+port is synchronous to its rising edge. Byte and bit numbering is little-endian
+throughout: byte ``i`` of a vector is bits ``[8i+7:8i]``, and bit ``b`` of a byte
+string is bit ``b mod 8`` of byte ``b div 8``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 15 50
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - adapter clock
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low asynchronous reset, released synchronously to ``clk`` by the integrator
+   * - ``apb_paddr``, ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 12, 1, 1, 1, 32, 4, 1
+     - APB4 requester side of the register port; ``apb_pstrb`` and ``apb_pprot`` are ignored
+   * - ``apb_pready``, ``apb_prdata``, ``apb_pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 completer response, zero wait states
+   * - ``s_axi_*``
+     - 
+     - 
+     - AXI4 subordinate: AW, W, B, AR and R channels with 64-bit address, 128-bit data, 8-bit IDs, ``len``, ``size``, ``burst``, ``lock``, ``cache``, ``prot``, ``qos``, ``region``; no user signals
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 manager with the same signals and widths
+   * - ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tkeep``, ``s_axis_tlast``, ``s_axis_tuser``, ``s_axis_tready``
+     - in / out
+     - 1, 512, 64, 1, 64, 1
+     - AXI4-Stream input; ``tuser`` is the 64-bit packet timestamp, sampled on the first beat of a packet
+   * - ``m_axis_*``
+     - out / in
+     - as above
+     - AXI4-Stream output
+   * - ``msg_in_valid``, ``msg_in_data``, ``msg_in_ready``
+     - in / out
+     - 1, 64, 1
+     - message input
+   * - ``msg_out_valid``, ``msg_out_data``, ``msg_out_ready``
+     - out / in
+     - 1, 64, 1
+     - message output
+   * - ``phy_tx_data``
+     - out
+     - 18 x 32
+     - transmit lane words, lane ``l`` in bits ``[32l+31:32l]``
+   * - ``phy_tx_ready``
+     - in
+     - 1
+     - the PHY takes all 18 transmit words in a cycle where this is high
+   * - ``phy_rx_data``
+     - in
+     - 18 x 32
+     - receive lane words
+   * - ``phy_rx_valid``
+     - in
+     - 18
+     - one valid per receive lane
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
+
+The AXI4 and AXI4-Stream ports follow the AMBA rules: a transfer happens in a
+cycle where valid and ready are both high, and a source holds its payload
+stable while valid is high and ready is low.
+
+Flits
+-----
+
+A flit is 64 bytes. Its layout depends on the FEC mode, which is latched at a
+fresh start of the link (see `Link states`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes, FEC on (SSC3)
+     - bytes, FEC off
+     - contents
+   * - 0 to 1
+     - 0 to 1
+     - header
+   * - 2 to 53
+     - 2 to 59
+     - payload (52 or 58 bytes)
+   * - 54 to 57
+     - 60 to 63
+     - CRC-32, least significant byte first
+   * - 58 to 63
+     - none
+     - FEC check symbols
+
+The header is 16 bits: bits ``[7:0]`` are the sequence field, bits ``[9:8]``
+the flit type and bits ``[15:10]`` the ACK field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - code
+     - sequence field
+     - payload
+   * - NULL
+     - 0
+     - E, the next sequence number the sender's receiver expects
+     - credit block, then zero bytes
+   * - DATA
+     - 1
+     - the flit's own sequence number
+     - slots
+   * - DATA_CREDIT
+     - 2
+     - the flit's own sequence number
+     - credit block, then slots
+   * - NAK
+     - 3
+     - E; asks for a replay starting at E
+     - credit block, then zero bytes
+
+The ACK field of every flit is E mod 64 at the time the flit is sent, so a
+replayed flit carries the current value, not the one it had first.
+
+The CRC is zlib's ``crc32`` (reflected polynomial 0xEDB88320, initial value
+0xFFFFFFFF, final complement) over the header and payload, 54 bytes with FEC on
+and 60 bytes with FEC off. For example, a header and payload of 54 zero bytes
+gives ``crc32 = 0x35A36DFD``, placed as bytes FD 6D A3 35.
+
+FEC
+~~~
+
+With FEC on, flit byte ``i`` is symbol ``j = i div 3`` of way ``w = i mod 3``.
+Way 0 has 22 symbols and ways 1 and 2 have 21. Symbols are elements of GF(2^8)
+built on ``x^8+x^7+x^5+x^3+1``, with ``alpha`` a root of that polynomial and a
+byte read as the polynomial of its bits (bit 0 is the constant term). The check
+symbols of each way are its two bytes among 58 to 63:
+
+.. list-table::
+   :header-rows: 1
+
+   * - way
+     - check bytes
+     - check symbol positions
+   * - 0
+     - 60, 63
+     - 20, 21
+   * - 1
+     - 58, 61
+     - 19, 20
+   * - 2
+     - 59, 62
+     - 19, 20
+
+The transmitter chooses them so that ``S0 = sum c_j`` and
+``S1 = sum c_j alpha^j`` are both zero for every way, the sums running over all
+symbols of the way. The CRC bytes are protected like the payload.
+
+The receiver computes S0 and S1 for each way:
+
+* S0 and S1 both zero: the way is clean.
+* both nonzero: ``k = log S1 - log S0 mod 255``. If ``k`` is below the way
+  length, symbol ``k`` is corrected by adding S0. Otherwise the way is
+  uncorrectable.
+* exactly one of them zero: the way is uncorrectable.
+
+The CRC is then checked on the corrected flit. A flit with an uncorrectable way
+or a failed CRC is dropped. A corrected symbol is counted per way and per
+physical lane. With FEC off, only the CRC is checked.
+
+Credit block
+~~~~~~~~~~~~
+
+The credit block is 7 bytes at payload bytes 0 to 6. Byte ``c`` is the count,
+mod 256, of records the sender has freed from its receive queue of channel
+``c`` (channels in the order AR, AW, W, R, B, STRM, MSG) since the last fresh
+start. It is written when the flit is sent, replays included. Every NULL and NAK
+flit carries one. A DATA_CREDIT flit carries one when a freed count has grown by
+a quarter of its queue depth since the last block sent, or after
+``CREDIT_INTERVAL`` DATA flits without one.
+
+Slots
+-----
+
+The payloads of consecutive DATA and DATA_CREDIT flits, less their credit
+blocks, form one byte stream of slots, in sequence-number order. A slot is 1 byte
+up to one payload long and may straddle two flits. The low nibble of its first
+byte is the slot type. A slot of type NOP means the rest of that flit's payload
+is padding; the next slot starts at the next flit's payload (after its credit
+block). Padding bytes are zero. A flit's payload can begin with the remainder
+of a slot that started in the previous DATA flit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - slot
+     - channel
+   * - 0
+     - NOP
+     - none
+   * - 1
+     - AR
+     - AR
+   * - 2
+     - AW
+     - AW
+   * - 3
+     - W with all strobes set
+     - W
+   * - 4
+     - W with some strobes clear
+     - W
+   * - 5
+     - R
+     - R
+   * - 6
+     - B
+     - B
+   * - 7
+     - stream first chunk
+     - STRM
+   * - 8
+     - stream middle chunk
+     - STRM
+   * - 9
+     - stream last chunk
+     - STRM
+   * - 10
+     - message
+     - MSG
+   * - 11
+     - stream chunk with full control (a packet tail joined to the next head, or a short packet)
+     - STRM
+   * - 12 to 15
+     - reserved
+     - none
+
+Records
+~~~~~~~
+
+A record is one transfer of one channel. Inside the adapter it is a packed
+structure whose bits are the low bits of a 512-bit record image of eight 64-bit
+lanes, and the slot layouts and parser table refer to these lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - lane 0
+     - lane 1
+     - lane 2
+     - lane 7
+   * - AR, AW
+     - address
+     - attributes: id [7:0], len [15:8], size [18:16], burst [20:19], lock [21], cache [25:22], prot [28:26], qos [32:29], region [36:33]
+     - 
+     - 
+   * - W
+     - data [63:0]
+     - data [127:64]
+     - last [0], inverted strobes [16:1]
+     - 
+   * - R
+     - data [63:0]
+     - data [127:64]
+     - id [7:0], resp [9:8], last [10]
+     - 
+   * - B
+     - id [7:0], resp [9:8]
+     - 
+     - 
+     - 
+   * - STRM
+     - chunk bytes 0 to 7
+     - bytes 8 to 15 (lanes 2 to 6 continue)
+     - 
+     - byte 56 [7:0], sop [8], eop [9], count [15:10], split [21:16]
+   * - MSG
+     - data
+     - 
+     - 
+     - 
+
+The W record carries inverted strobes so that the all-strobes case, whose slot
+carries no strobes, rebuilds from zero. A stream chunk holds up to 57 bytes. A
+``count`` of zero means a full chunk (51 bytes in a middle chunk with FEC on,
+57 with FEC off; 50 and 56 in a first chunk). ``sop`` means a packet starts at
+chunk byte ``split``, with its 8-byte timestamp first. Bytes before ``split``
+end the previous packet. ``eop`` means the last byte of the chunk ends a packet.
+
+Default slot layouts
+~~~~~~~~~~~~~~~~~~~~
+
+These are the layouts of the default microcode and of the default parser
+table. Bits not listed are zero. Every slot has its type code in bits 3 to 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - slot
+     - length
+     - contents (slot bit ranges)
+   * - AR, AW
+     - 14
+     - 8 to 71 address (lane 0); 72 to 108 attributes (lane 1 bits 36:0)
+   * - W all strobes
+     - 18
+     - 8 to 135 data (lanes 0, 1); 136 last (lane 2 bit 0)
+   * - W partial
+     - 19
+     - 4 to 20 last and inverted strobes (lane 2 bits 16:0); 24 to 151 data
+   * - R
+     - 18
+     - 4 to 14 id, resp, last (lane 2 bits 10:0); 16 to 143 data
+   * - B
+     - 2
+     - 4 to 13 id, resp (lane 0 bits 9:0)
+   * - MSG
+     - 9
+     - 8 to 71 data (lane 0)
+   * - stream middle
+     - 52 / 58
+     - from bit 8, 51 / 57 chunk bytes (lanes 0 to 6, then lane 7 bits 7:0)
+   * - stream first
+     - 52 / 58
+     - 4 to 12 lane 7 bits 8:0 (sop set); from bit 16, 50 / 56 chunk bytes, the timestamp first
+   * - stream last
+     - 3 + count
+     - 4 to 19 lane 7 bits 15:0 (eop set, count 1 to 49 / 55); from bit 24, count chunk bytes
+   * - stream full control
+     - 4 + count
+     - 4 to 25 lane 7 bits 21:0 (count 1 to 48 / 54); from bit 32, count chunk bytes
+
+Where two figures are given, the first applies with FEC on and the second with
+FEC off. A stream middle chunk with FEC on is one 52-byte slot, so with FEC on
+and stream traffic alone every flit carries exactly one chunk.
+
+Parser table
+~~~~~~~~~~~~
+
+The receive parser keeps a one-bit state, zero after a fresh start. Each slot
+is looked up in a 32-entry table at index ``{state, slot type}``. The entry
+gives:
+
+* ``VALID`` and ``CHAN``, the channel whose receive queue takes the record;
+* the slot length, ``LEN_BASE`` plus, when ``LEN_WIDTH`` is nonzero, the
+  unsigned ``LEN_WIDTH``-bit value found at slot bit ``LEN_OFFSET``;
+* up to eight fields, each with ``EN``, ``OFFSET`` (slot bit 0 to 511) and
+  ``WIDTH_M1`` (width 1 to 64, less one). Field ``k`` is placed, zero-extended,
+  in lane ``k`` of the record image;
+* ``NEXT_STATE``, the state after this slot.
+
+The default table is the layouts above at state 0, with ``NEXT_STATE`` 0. For
+example, the R slot's entry is index 5, channel R, length 18, field 0 at offset
+16 width 64, field 1 at offset 80 width 64, field 2 at offset 4 width 11. The
+table for stream slots depends on the FEC mode, so firmware programs it for the
+mode it will bring the link up in.
+
+A NOP slot needs no entry. A slot whose entry is not valid, whose length is
+zero or whose length exceeds the payload is a protocol error.
+
+Channels and credit
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - VC
+     - receive queue depth (credits)
+     - transmitted by
+   * - AR
+     - request
+     - 16
+     - subordinate
+   * - AW
+     - request
+     - 16
+     - subordinate
+   * - W
+     - request
+     - 64
+     - subordinate
+   * - R
+     - response
+     - 64
+     - manager
+   * - B
+     - response
+     - 16
+     - manager
+   * - STRM
+     - stream
+     - 64
+     - stream input
+   * - MSG
+     - message
+     - 16
+     - message input
+
+A side sends a record of channel ``c`` only when it holds a credit for ``c``.
+Its credit is the peer's depth, exchanged in CONFIG at a fresh start, less the
+records it has sent, plus the peer's latest freed count from a credit block, all
+mod 256. Credit blocks that do not move a freed count forward are ignored, so a
+lost or repeated block does no harm. A block whose count would pass the number
+of records sent is a credit overflow, which is a protocol error. Because of
+this, a receive queue can never be full when a record arrives. A record arriving
+at a full queue is a protocol error.
+
+Ordering
+--------
+
+Records of one channel are delivered at the far port exactly once and in the
+order they were accepted at the near port, across replays, recovery and width
+changes. There is no order between channels or between VCs. In particular:
+
+* an AR and an AW to the same address, or to overlapping addresses, reach the
+  far manager in either order, so the outcome of a read and a write that are
+  both outstanding to one address is free. A host that needs an order waits for
+  the first response.
+* responses never wait behind requests: R and B have their own queues and
+  credits.
+* read responses for one AXI ID come back in issue order, because the far
+  manager issues AR records in arrival order and returns R beats in AXI order.
+  The same holds for B responses and write IDs.
+* a message and a stream chunk accepted in one order may arrive in the other.
+
+Lanes
+-----
+
+At width ``W`` (16, 8 or 4 lanes), flit word ``j`` (flit bits
+``[32j+31:32j]``) is sent on logical lane ``j mod W`` in beat ``j div W`` of
+the flit, so a flit takes one, two or four beats. At 16 lanes with no repair,
+logical lane ``l`` is physical lane ``l``. A beat is a cycle where
+``phy_tx_ready`` is high; the receiver counts a beat when every lane in use has
+delivered its word.
+
+After the CONFIG exchange, the transmitter of each direction sends a marker
+beat, then ``MARKER_INTERVAL`` flit beats (a multiple of four, 256 after reset),
+then a marker beat, and so on. A marker beat carries a marker word on every
+lane, spares included. The receiver looks for markers only at those beat
+positions, so payload bytes are never taken for a marker or a training word.
+Spare lanes not in use carry zero words between markers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits 31:24
+     - bits 23:19
+     - bits 18:8
+     - bits 7:0
+   * - marker
+     - 0x4D
+     - transmitter's physical lane number
+     - 0 (bits 15:8 may carry a marker count)
+     - XOR of all bytes of all words sent on that lane since the previous marker
+
+The training, deskew and CONFIG words and their exchange are described in the
+lanes unit notes (``doc/lanes.rst``). In DOWN the transmit lanes send zero words.
+
+Link states
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - code
+     - behaviour
+   * - DOWN
+     - 0
+     - after reset or a link-down request. Transmit lanes send zero. Sequence numbers, ACK state, replay buffer, credit and freed counts, queues and parser state are cleared
+   * - TRAIN
+     - 1
+     - training words with physical lane numbers on all 18 lanes, per-lane pattern lock, lane reversal found from the numbers
+   * - DESKEW
+     - 2
+     - marker alignment of up to 3 cycles of skew between lanes
+   * - CONFIG
+     - 3
+     - both sides exchange good-lane masks, FEC mode, fresh-start flag, queue depths and E
+   * - ACTIVE
+     - 4
+     - flits and markers
+   * - RECOVERY
+     - 5
+     - after a lane failure; the link retrains through DESKEW and CONFIG with new lane maps and each transmitter replays from the E its peer sent in CONFIG
+
+``ura_link_up`` moves a DOWN side to TRAIN. A side leaving DOWN sets the
+fresh-start flag in its CONFIG. A side in RECOVERY that sees the peer's
+fresh-start flag, or a peer E outside its own window of unacknowledged flits,
+takes the DOWN actions before it continues, so it never replays old flits into
+a restarted peer. The FEC mode is latched at a fresh start. A CONFIG carrying
+another FEC mode sends both sides to DOWN, and ``ura_link_up`` with a new FEC
+mode while the link is up takes it DOWN first. A side that does not reach
+ACTIVE within ``TRAIN_TIMEOUT`` cycles goes to DOWN.
+
+Retry
+-----
+
+DATA and DATA_CREDIT flits are numbered 0, 1, 2 and so on mod 256 from a fresh
+start, and kept in a 64-entry replay buffer until acknowledged, so at most 63
+are unacknowledged. A receiver accepts a DATA flit whose sequence number equals
+E and that passed FEC and CRC, when its payload FIFO has room. It drops a flit
+with a sequence number in ``[E-63, E)`` silently as a duplicate. It answers a
+flit that failed FEC or CRC, a gap in the numbers, or a full payload FIFO with
+one NAK, then drops DATA flits until sequence number E arrives, and repeats
+the NAK after ``NAK_TIMEOUT`` cycles without progress.
+
+The transmitter takes the ACK field of every flit that passed FEC and CRC and
+moves its oldest unacknowledged pointer O to ``O + ((ACK - O) mod 64)``. The E
+in a NULL or NAK sequence field is applied only if it falls in ``(O, N]``, N
+being the next sequence number to send. A NAK rewinds transmission to its E,
+restarting a replay under way. With no ACK progress for ``ACK_TIMEOUT`` cycles
+while flits are unacknowledged, the transmitter replays from O. New data waits
+while 63 flits are unacknowledged or a replay runs. A NAK is always sent at the
+next flit slot, ahead of replay and new data. When a side has nothing else to
+send, it sends a NULL flit.
+
+Errors and reset
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - action
+   * - correctable FEC error
+     - corrected, counted per way and per lane
+   * - uncorrectable FEC error, CRC failure, sequence gap, full payload FIFO
+     - flit dropped, NAK, counted
+   * - replay timeout
+     - replay from the oldest unacknowledged flit, counted
+   * - unknown slot type, invalid table entry, bad slot length, credit overflow, receive queue overflow
+     - protocol error: ``IRQ_STATUS.PROTOCOL_ERROR``, link to DOWN
+   * - lane marker errors over ``MARKER_ERR_LIMIT`` in a window of 64 markers, lost lock
+     - lane marked failed, RECOVERY
+   * - parser table write while the link is not DOWN
+     - PSLVERR, no write
+
+When the link goes to DOWN with transfers outstanding:
+
+* the AXI subordinate completes every outstanding read with SLVERR on all its
+  beats and every outstanding write with an SLVERR response. While the link is
+  DOWN it accepts new requests and completes them the same way, so a host never
+  hangs. While the link is training it accepts requests and holds them.
+* the AXI manager finishes write bursts it has started toward memory with
+  beats whose strobes are all clear, and drops the responses of requests it
+  issued. It drives a burst's W beats only once that burst's AW is on AWVALID,
+  and holds an AW it has put on AWVALID until it is accepted, so write data can
+  never be left in memory without its address. The subordinate accepts W beats
+  only after their AW, for the same reason.
+* stream and message data in flight is dropped and counted. The stream output
+  closes an open packet with a ``tlast`` beat counted as truncated, and the
+  stream input discards beats up to the ``tlast`` of a packet that was open.
+
+A reset of one adapter alone takes it to DOWN with its transmit lanes sending
+zero. The reset must also reset the AXI, stream and message logic attached to
+that adapter's ports, because the adapter keeps no record of the transfers
+that logic has in progress (a memory still holding a read response for the old
+session would otherwise return it for a new read). The peer sees markers stop,
+goes to DOWN and completes its outstanding transfers as above. No port accepts
+a transfer while ``rst_n`` is low. After reset, firmware brings the link up
+again on both sides.
+
+Registers
+---------
+
+Registers are 32 bits wide on the APB port. Reads of reserved bits return zero.
+An access to an address not listed gets PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - offset
+     - register
+     - access
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5552_4132
+   * - 0x004
+     - ``LINK_CTRL``
+     - RW
+     - [0] ``UP`` (write 1 to request link-up, reads 0), [1] ``DOWN`` (write 1 to request link-down, reads 0; wins over ``UP`` in the same write), [3:2] ``WIDTH_CAP`` (0: 16, 1: 8, 2: 4 lanes), [5:4] ``SPARE_MASK``, [8] ``FEC`` (0 none, 1 SSC3). Reset 0x0000_0130
+   * - 0x008
+     - ``LINK_STATUS``
+     - RO
+     - [2:0] ``STATE``, [5:4] ``TX_WIDTH``, [7:6] ``RX_WIDTH``, [8] ``FEC`` latched, [9] ``RX_REVERSED``
+   * - 0x00C
+     - ``LANE_GOOD``
+     - RO
+     - [17:0] receive lanes in good health
+   * - 0x010
+     - ``LANE_LOCKED``
+     - RO
+     - [17:0] receive lanes with pattern lock
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the link left ACTIVE or RECOVERY for DOWN), [2] ``LINK_UP`` (the link reached ACTIVE), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits as ``IRQ_STATUS``. Reset 0
+   * - 0x01C
+     - ``VC_WEIGHT``
+     - RW
+     - [3:0] request, [7:4] response, [11:8] stream, [15:12] message; a VC may take up to its weight of consecutive dispatches while another VC waits; 0 acts as 1. Reset 0x1111
+   * - 0x020
+     - ``ACK_TIMEOUT``
+     - RW
+     - [15:0] cycles without ACK progress before a replay. Reset 4096
+   * - 0x024
+     - ``NAK_TIMEOUT``
+     - RW
+     - [15:0] cycles before a NAK is repeated. Reset 1024
+   * - 0x028
+     - ``MARKER_INTERVAL``
+     - RW
+     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256
+   * - 0x02C
+     - ``CREDIT_INTERVAL``
+     - RW
+     - [4:0] DATA flits between credit blocks. Reset 16
+   * - 0x030
+     - ``MARKER_ERR_LIMIT``
+     - RW
+     - [7:0] marker check failures in a window of 64 markers that mark a lane failed. Reset 32
+   * - 0x034
+     - ``TRAIN_TIMEOUT``
+     - RW
+     - [23:0] cycles. Reset 0x10_0000
+   * - 0x040 to 0x07C
+     - counters
+     - RO, write clears
+     - ``FLITS_SENT``, ``FLITS_RCVD``, ``CRC_ERR``, ``FEC_UNCORR``, ``FEC_CORR_WAY0``, ``FEC_CORR_WAY1``, ``FEC_CORR_WAY2``, ``NAK_SENT``, ``NAK_RCVD``, ``REPLAYS``, ``ACK_TIMEOUTS``, ``SEQ_GAPS``, ``DUP_DROPS``, ``FIFO_DROPS``, ``PROTOCOL_ERRORS``, ``RECOVERIES``, in that order, 32-bit wrapping
+   * - 0x080 + 4l
+     - ``LANE_CORR[l]``
+     - RO, write clears
+     - corrected symbols on physical lane ``l`` (0 to 17)
+   * - 0x0C8 + 4l
+     - ``LANE_MARKER_ERR[l]``
+     - RO, write clears
+     - marker check failures on physical lane ``l``
+   * - 0x800 + 0x40i
+     - ``PRS_CTRL[i]``
+     - RW
+     - parser entry ``i = {state, slot type}``: [0] ``VALID``, [3:1] ``CHAN``, [4] ``NEXT_STATE``, [13:8] ``LEN_BASE``, [18:16] ``LEN_WIDTH``, [28:20] ``LEN_OFFSET``
+   * - 0x804 + 0x40i + 4f
+     - ``PRS_FIELD[i][f]``
+     - RW
+     - field ``f`` (0 to 7): [8:0] ``OFFSET``, [21:16] ``WIDTH_M1``, [31] ``EN``
+
+The parser table resets to zero, so every entry is invalid until firmware
+writes it. A write to the table while ``LINK_STATUS.STATE`` is not DOWN gets
+PSLVERR and changes nothing, as does a ``PRS_CTRL`` write with ``LEN_BASE``
+over 58. A counter write in the same cycle as one of its events clears the
+counter and the event is not counted. ``IRQ_STATUS`` bits set by an event in
+the same cycle as a write of 1 to them stay set.
+
+Firmware calls
+--------------
+
+The C header ``sw/ura_regs.h`` gives the register map and these calls. The
+testbench has tasks of the same names and arguments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - call
+     - effect
+   * - ``ura_link_up(lanes, spare_mask, fec)``
+     - writes ``LINK_CTRL`` with the width cap (16, 8 or 4), spare mask, FEC mode (``URA_FEC_NONE`` or ``URA_FEC_SSC3``) and ``UP``
+   * - ``ura_link_down()``
+     - writes ``LINK_CTRL.DOWN``
+   * - ``ura_parse_slot(slot_type, chan, len_base, len_offset, len_width, next_state)``
+     - writes ``PRS_CTRL`` of entry ``slot_type`` with ``VALID``
+   * - ``ura_parse_entry(slot_type, field, offset, width)``
+     - writes ``PRS_FIELD`` of entry ``slot_type`` with ``EN``
+
+``slot_type`` in both parser calls is the 5-bit table index ``{state, slot type}``.
+For example, ``ura_parse_entry(4, 2, 4, 17)`` sets field 2 of the W partial
+slot in state 0 to 17 bits at slot bit 4.
+
+Latency and throughput
+----------------------
+
+On an idle link with FEC on at 16 lanes, a request is on ``phy_tx_data`` at
+most 6 cycles after its valid at the port, and a slot is valid at the far port
+at most 8 cycles after the last lane word of its flit is on ``phy_rx_data``.
+Stream goodput is at least 95% of payload capacity for packets of 1 KB and
+longer, at every lane width and at 0.512 and 2.048 Gb/s per lane.

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+"""Applies each mutant of dv/mutants/mutants.tsv to a copy of the tree and runs the test named in its row.
+
+A mutant is killed when its test fails (a cycle watchdog counts); a build error or a wall-clock
+time-out is no kill. Only units listed in dv/mutants/ci_units.txt run unless --all is given.
+"""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+CI_UNITS = "dv/mutants/ci_units.txt"
+WAIVED = "dv/mutants/waived.txt"
+TIMEOUT_S = 900
+
+
+def test_command(test, build):
+    kind, _, rest = test.partition(":")
+    if kind == "unit":
+        unit, _, seed = rest.partition(":")
+        return ["make", "unit", f"UNIT={unit}", f"SEED={seed or 1}", f"BUILD={build}"]
+    if kind == "top":
+        name, _, seed = rest.partition(":")
+        return ["make", "test-one", f"TEST={name}", f"SEED={seed or 1}", f"BUILD={build}"]
+    raise ValueError(f"unknown test {test}")
+
+
+def run_one(row, root):
+    ident, unit, path, line, _, old, new, test = row
+    copy = os.path.join(root, ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "syn", "Makefile"):
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(copy, item))
+        else:
+            shutil.copy(item, copy)
+    target = os.path.join(copy, path)
+    lines = open(target).read().split("\n")
+    index = int(line) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return ident, "line gone", test
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new
+    open(target, "w").write("\n".join(lines))
+    if test == "-":
+        return ident, "no test", test
+    try:
+        proc = subprocess.run(test_command(test, "build/mut"), cwd=copy, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, errors="replace", timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return ident, "time-out (no kill)", test
+    out = proc.stdout
+    open(os.path.join(copy, "run.log"), "w").write(out)
+    if "Verilator" in out and ("%Error" in out and "build.log" in out or "Exiting due to" in out):
+        return ident, "build error (no kill)", test
+    if proc.returncode != 0:
+        return ident, "killed", test
+    return ident, "survived", test
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--all", action="store_true")
+    args = parser.parse_args()
+
+    rows = [l.rstrip("\n").split("\t") for l in open(TABLE).readlines()[1:] if l.strip()]
+    units = set(open(CI_UNITS).read().split()) if os.path.exists(CI_UNITS) else set()
+    waived = set(l.split()[0] for l in open(WAIVED) if l.strip() and not l.startswith("#")) \
+        if os.path.exists(WAIVED) else set()
+    chosen = [r for r in rows if args.all or r[1] in units]
+    root = os.path.abspath(args.build)
+    os.makedirs(root, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, (os.cpu_count() or 2) // 2)) as pool:
+        for ident, status, test in pool.map(lambda r: run_one(r, root), chosen):
+            results.append((ident, status))
+            print(f"{ident:5} {status:22} {test}", flush=True)
+    bad = [i for i, s in results if s != "killed" and i not in waived]
+    killed = sum(1 for _, s in results if s == "killed")
+    print(f"{killed} passed, {len(bad)} failed")
+    sys.exit(1 if bad or not results else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Runs the unit testbenches, the field checks and the top-level regression list."""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+
+PASS_RE = re.compile(r"^(PASS|TEST \S+ SEED \d+ PASSED)")
+FAIL_RE = re.compile(r"^(FAIL|TEST \S+ SEED \d+ FAILED)")
+METRIC_RE = re.compile(r"^METRIC (\S+) (\S+)(?: (.*))?$")
+TIMEOUT_S = 600
+
+
+def run(name, cmd, log_dir):
+    log_path = os.path.join(log_dir, re.sub(r"[^\w.-]", "_", name) + ".log")
+    try:
+        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=TIMEOUT_S, text=True, errors="replace")
+        out, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        out, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out", -1
+    with open(log_path, "w") as log:
+        log.write(out)
+    lines = out.splitlines()
+    passed = code == 0 and any(PASS_RE.match(l) for l in lines) and not any(FAIL_RE.match(l) for l in lines)
+    reason = next((l for l in lines if FAIL_RE.match(l)), None) or (lines[-1] if lines else "no output")
+    metrics = [m.groups() for m in (METRIC_RE.match(l) for l in lines) if m]
+    return name, passed, reason, metrics, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--units", default="")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--known", default="dv/tests/known_issues.list")
+    args = parser.parse_args()
+
+    log_dir = os.path.join(args.build, "logs")
+    os.makedirs(log_dir, exist_ok=True)
+
+    known = set()
+    if os.path.exists(args.known):
+        for line in open(args.known):
+            line = line.split("#")[0].strip()
+            if line:
+                known.add(line)
+
+    jobs = []
+    for unit in args.units.split():
+        binary = os.path.join(args.build, "unit", unit, "Vtb_" + unit)
+        for seed in (1, 2):
+            jobs.append((f"unit_{unit} {seed}", [binary, f"+SEED={seed}", f"+verilator+seed+{seed}",
+                                                  "+verilator+rand+reset+2"]))
+    for script in sorted(os.listdir("dv/py")) if os.path.isdir("dv/py") else []:
+        if script.startswith("check_") and script.endswith(".py"):
+            jobs.append((f"py_{script[:-3]} 0", [sys.executable, os.path.join("dv/py", script)]))
+    for line in open(args.list):
+        fields = line.split("#")[0].split()
+        if len(fields) == 2:
+            test, seed = fields
+            jobs.append((f"{test} {seed}", [args.bin, f"+TEST={test}", f"+SEED={seed}",
+                                            f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]))
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+        for result in pool.map(lambda job: run(job[0], job[1], log_dir), jobs):
+            results.append(result)
+            name, passed, reason, metrics, _ = result
+            tag = "PASS" if passed else ("KNOWN" if name.split()[0] in known else "FAIL")
+            print(f"{tag:6} {name}" + ("" if passed else f"  ({reason.strip()[:160]})"), flush=True)
+            for metric in metrics:
+                print(f"       METRIC {' '.join(x for x in metric if x)}")
+
+    failed = [r for r in results if not r[1] and r[0].split()[0] not in known]
+    known_failed = [r for r in results if not r[1] and r[0].split()[0] in known]
+    passed = [r for r in results if r[1]]
+    if known_failed:
+        print(f"{len(known_failed)} known issues failed as listed in {args.known}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    sys.exit(1 if failed or not results else 0)
+
+
+if __name__ == "__main__":
+    main()
