@@ -1,1 +1,11 @@
+rtl/ports/ura_ports_pkg.sv
+rtl/ports/ura_prt_skid.sv
+rtl/ports/ura_prt_track.sv
+rtl/ports/ura_prt_sub_read.sv
+rtl/ports/ura_prt_mgr_read.sv
+rtl/ports/ura_prt_sub_write.sv
+rtl/ports/ura_prt_mgr_write.sv
+rtl/ports/ura_prt_counters.sv
+rtl/ports/ura_prt_table.sv
+rtl/ports/ura_prt_regs.sv
 rtl/ports/ura_ports.sv

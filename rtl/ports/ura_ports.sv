@@ -188,5 +188,191 @@ module ura_ports
     input ura_fmt_evt_t fmt_csr_evt
 );
 
+  // AXI4 subordinate, read path
+  ura_prt_sub_read u_sub_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock(s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot(s_axi_arprot),
+      .s_axi_arqos(s_axi_arqos),
+      .s_axi_arregion(s_axi_arregion),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .prt_vc_ar_valid_t1(prt_vc_ar_valid_t1),
+      .prt_vc_ar_rec_t1(prt_vc_ar_rec_t1),
+      .vc_prt_ar_ready_t1(vc_prt_ar_ready_t1),
+      .vc_prt_r_valid_r6(vc_prt_r_valid_r6),
+      .vc_prt_r_rec_r6(vc_prt_r_rec_r6),
+      .prt_vc_r_ready_r6(prt_vc_r_ready_r6),
+      .lan_all_down(lan_all_down)
+  );
+
+  // AXI4 manager, read path
+  ura_prt_mgr_read u_mgr_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_arregion(m_axi_arregion),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .vc_prt_ar_valid_r6(vc_prt_ar_valid_r6),
+      .vc_prt_ar_rec_r6(vc_prt_ar_rec_r6),
+      .prt_vc_ar_ready_r6(prt_vc_ar_ready_r6),
+      .prt_vc_r_valid_t1(prt_vc_r_valid_t1),
+      .prt_vc_r_rec_t1(prt_vc_r_rec_t1),
+      .vc_prt_r_ready_t1(vc_prt_r_ready_t1),
+      .lan_all_down(lan_all_down)
+  );
+
+  // Register file
+  ura_prt_regs u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_paddr(apb_paddr),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pready(apb_pready),
+      .apb_prdata(apb_prdata),
+      .apb_pslverr(apb_pslverr),
+      .irq(irq),
+      .csr_all_cfg(csr_all_cfg),
+      .csr_prs_table(csr_prs_table),
+      .prt_lan_fatal(prt_lan_fatal),
+      .lan_csr_status(lan_csr_status),
+      .lan_csr_evt(lan_csr_evt),
+      .itg_csr_evt(itg_csr_evt),
+      .rty_csr_evt(rty_csr_evt),
+      .prs_csr_evt(prs_csr_evt),
+      .vc_csr_evt(vc_csr_evt)
+  );
+
+  // AXI4 subordinate, write path
+  ura_prt_sub_write u_sub_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock(s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot(s_axi_awprot),
+      .s_axi_awqos(s_axi_awqos),
+      .s_axi_awregion(s_axi_awregion),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .prt_vc_aw_valid_t1(prt_vc_aw_valid_t1),
+      .prt_vc_aw_rec_t1(prt_vc_aw_rec_t1),
+      .vc_prt_aw_ready_t1(vc_prt_aw_ready_t1),
+      .prt_vc_w_valid_t1(prt_vc_w_valid_t1),
+      .prt_vc_w_rec_t1(prt_vc_w_rec_t1),
+      .vc_prt_w_ready_t1(vc_prt_w_ready_t1),
+      .vc_prt_b_valid_r6(vc_prt_b_valid_r6),
+      .vc_prt_b_rec_r6(vc_prt_b_rec_r6),
+      .prt_vc_b_ready_r6(prt_vc_b_ready_r6),
+      .lan_all_down(lan_all_down)
+  );
+
+  // AXI4 manager, write path
+  ura_prt_mgr_write u_mgr_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_awregion(m_axi_awregion),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .vc_prt_aw_valid_r6(vc_prt_aw_valid_r6),
+      .vc_prt_aw_rec_r6(vc_prt_aw_rec_r6),
+      .prt_vc_aw_ready_r6(prt_vc_aw_ready_r6),
+      .vc_prt_w_valid_r6(vc_prt_w_valid_r6),
+      .vc_prt_w_rec_r6(vc_prt_w_rec_r6),
+      .prt_vc_w_ready_r6(prt_vc_w_ready_r6),
+      .prt_vc_b_valid_t1(prt_vc_b_valid_t1),
+      .prt_vc_b_rec_t1(prt_vc_b_rec_t1),
+      .vc_prt_b_ready_t1(vc_prt_b_ready_t1),
+      .lan_all_down(lan_all_down)
+  );
+
+  // Stream and message ports, held idle
+  assign s_axis_tready = 1'b0;
+  assign m_axis_tvalid = 1'b0;
+  assign m_axis_tdata = '0;
+  assign m_axis_tkeep = '0;
+  assign m_axis_tlast = 1'b0;
+  assign m_axis_tuser = '0;
+  assign msg_in_ready = 1'b0;
+  assign msg_out_valid = 1'b0;
+  assign msg_out_data = '0;
+  assign prt_vc_strm_valid_t1 = 1'b0;
+  assign prt_vc_strm_rec_t1 = '0;
+  assign prt_vc_msg_valid_t1 = 1'b0;
+  assign prt_vc_msg_rec_t1 = '0;
+  assign prt_vc_strm_ready_r6 = 1'b0;
+  assign prt_vc_msg_ready_r6 = 1'b0;
+
+  // Inputs of the idle stream and message channels
+  /* verilator lint_off UNUSEDSIGNAL */  // these ports have no front end yet
+  logic unused_inputs;
+  assign unused_inputs = ^{s_axis_tvalid, s_axis_tdata,
+      s_axis_tkeep, s_axis_tlast, s_axis_tuser, m_axis_tready, msg_in_valid, msg_in_data,
+      msg_out_ready, apb_pprot, vc_prt_strm_ready_t1, vc_prt_msg_ready_t1, vc_prt_strm_valid_r6, vc_prt_strm_rec_r6, vc_prt_msg_valid_r6, vc_prt_msg_rec_r6,
+      lan_all_fec_mode, fmt_csr_evt};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,0 +1,260 @@
+// Protocol checks on the ports unit, bound into every ura_ports instance
+module ura_ports_checker
+  import ura_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [URA_AXI_ID_BITS-1:0] s_axi_arid,
+    input logic [7:0] s_axi_arlen,
+    input logic s_axi_arvalid,
+    input logic s_axi_arready,
+    input logic [URA_AXI_ID_BITS-1:0] s_axi_rid,
+    input logic [URA_AXI_DATA_BITS-1:0] s_axi_rdata,
+    input logic [1:0] s_axi_rresp,
+    input logic s_axi_rlast,
+    input logic s_axi_rvalid,
+    input logic s_axi_rready,
+    input logic s_axi_awvalid,
+    input logic s_axi_awready,
+    input logic s_axi_wvalid,
+    input logic s_axi_wready,
+    input logic s_axi_wlast,
+    input logic [URA_AXI_ID_BITS-1:0] s_axi_bid,
+    input logic [1:0] s_axi_bresp,
+    input logic s_axi_bvalid,
+    input logic s_axi_bready,
+    input logic [URA_AXI_ID_BITS-1:0] m_axi_arid,
+    input logic [URA_AXI_ADDR_BITS-1:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic [2:0] m_axi_arsize,
+    input logic [1:0] m_axi_arburst,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic m_axi_rready,
+    input logic m_axi_bready,
+    input logic [URA_AXI_ID_BITS-1:0] m_axi_awid,
+    input logic [URA_AXI_ADDR_BITS-1:0] m_axi_awaddr,
+    input logic [7:0] m_axi_awlen,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [URA_AXI_DATA_BITS-1:0] m_axi_wdata,
+    input logic [URA_AXI_STRB_BITS-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic s_axis_tready,
+    input logic m_axis_tvalid,
+    input logic msg_in_ready,
+    input logic msg_out_valid,
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pready,
+    input logic apb_pslverr,
+    input logic prt_vc_ar_valid_t1,
+    input ura_addr_rec_t prt_vc_ar_rec_t1,
+    input logic vc_prt_ar_ready_t1,
+    input logic prt_vc_r_valid_t1,
+    input ura_r_rec_t prt_vc_r_rec_t1,
+    input logic vc_prt_r_ready_t1,
+    input logic prt_vc_r_ready_r6,
+    input logic prt_vc_ar_ready_r6,
+    input logic prt_vc_aw_valid_t1,
+    input ura_addr_rec_t prt_vc_aw_rec_t1,
+    input logic vc_prt_aw_ready_t1,
+    input logic prt_vc_w_valid_t1,
+    input ura_w_rec_t prt_vc_w_rec_t1,
+    input logic vc_prt_w_ready_t1,
+    input logic prt_vc_b_valid_t1,
+    input ura_b_rec_t prt_vc_b_rec_t1,
+    input logic vc_prt_b_ready_t1,
+    input logic prt_vc_aw_ready_r6,
+    input logic prt_vc_w_ready_r6,
+    input logic prt_vc_b_ready_r6,
+    input logic prt_lan_fatal,
+    input logic lan_all_down
+);
+
+  localparam int unsigned IDS = 1 << URA_AXI_ID_BITS;
+
+  // Reference count of reads and burst lengths per ID
+  int unsigned outstanding;
+  int unsigned burst_len[IDS][$];
+  int unsigned beat_count[IDS];
+  logic rlast_expected;
+  logic rlast_known;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+      for (int i = 0; i < IDS; i++) begin
+        burst_len[i].delete();
+        beat_count[i] <= 0;
+      end
+    end else begin
+      if (s_axi_arvalid && s_axi_arready) begin
+        burst_len[s_axi_arid].push_back(int'(s_axi_arlen));
+      end
+      if (s_axi_rvalid && s_axi_rready && (burst_len[s_axi_rid].size() != 0)) begin
+        if (s_axi_rlast) begin
+          beat_count[s_axi_rid] <= 0;
+          void'(burst_len[s_axi_rid].pop_front());
+        end else begin
+          beat_count[s_axi_rid] <= beat_count[s_axi_rid] + 1;
+        end
+      end
+      outstanding <= outstanding + int'(s_axi_arvalid && s_axi_arready)
+          - int'(s_axi_rvalid && s_axi_rready && s_axi_rlast);
+    end
+  end
+
+  // Writes outstanding from AW to B, W bursts owed by accepted AWs, and on
+  // the manager side AWs shown on AWVALID against W bursts sent
+  int unsigned writes_outstanding;
+  int unsigned w_bursts_owed;
+  int unsigned m_aw_issued;
+  int unsigned m_w_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_outstanding <= 0;
+      w_bursts_owed <= 0;
+      m_aw_issued <= 0;
+      m_w_done <= 0;
+    end else begin
+      writes_outstanding <= writes_outstanding + int'(s_axi_awvalid && s_axi_awready)
+          - int'(s_axi_bvalid && s_axi_bready);
+      w_bursts_owed <= w_bursts_owed + int'(s_axi_awvalid && s_axi_awready)
+          - int'(s_axi_wvalid && s_axi_wready && s_axi_wlast);
+      m_aw_issued <= m_aw_issued + int'(m_axi_awvalid && m_axi_awready);
+      m_w_done <= m_w_done + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+    end
+  end
+
+  always @(*) begin
+    rlast_known = (burst_len[s_axi_rid].size() != 0);
+    rlast_expected = rlast_known && (beat_count[s_axi_rid] == burst_len[s_axi_rid][0]);
+  end
+
+  // Subordinate R channel
+  a_s_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ));
+
+  a_s_r_known_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> rlast_known);
+
+  a_s_r_last_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_rvalid && s_axi_rready |-> (s_axi_rlast == rlast_expected));
+
+  a_s_outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= URA_AXI_OUTSTANDING);
+
+  a_s_ar_held_at_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    outstanding == URA_AXI_OUTSTANDING |-> !s_axi_arready);
+
+  // Subordinate write channels
+  a_s_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wready |-> w_bursts_owed > 0);
+
+  a_s_write_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_outstanding <= URA_AXI_OUTSTANDING);
+
+  a_s_aw_held_at_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    writes_outstanding == URA_AXI_OUTSTANDING |-> !s_axi_awready);
+
+  a_s_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ));
+
+  // Manager write channels
+  a_m_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+
+  a_m_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  a_m_w_behind_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid |-> (m_w_done < m_aw_issued + int'(m_axi_awvalid)));
+
+  a_vc_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+    prt_vc_aw_valid_t1 && !vc_prt_aw_ready_t1 |=> prt_vc_aw_valid_t1 && $stable(
+      prt_vc_aw_rec_t1
+  ));
+
+  a_vc_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+    prt_vc_w_valid_t1 && !vc_prt_w_ready_t1 |=> prt_vc_w_valid_t1 && $stable(
+      prt_vc_w_rec_t1
+  ));
+
+  a_vc_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+    prt_vc_b_valid_t1 && !vc_prt_b_ready_t1 |=> prt_vc_b_valid_t1 && $stable(
+      prt_vc_b_rec_t1
+  ));
+
+  // Manager AR channel
+  a_m_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+
+  // Records to the scheduler; a link-down may empty the registers
+  a_vc_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+    prt_vc_ar_valid_t1 && !vc_prt_ar_ready_t1 |=> prt_vc_ar_valid_t1 && $stable(
+      prt_vc_ar_rec_t1
+  ));
+
+  a_vc_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+    prt_vc_r_valid_t1 && !vc_prt_r_ready_t1 |=> prt_vc_r_valid_t1 && $stable(
+      prt_vc_r_rec_t1
+  ));
+
+  a_vc_quiet_when_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lan_all_down |-> !prt_vc_r_ready_r6 && !prt_vc_ar_ready_r6 && !prt_vc_aw_ready_r6
+        && !prt_vc_w_ready_r6 && !prt_vc_b_ready_r6);
+
+  // APB
+  a_apb_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> apb_pready);
+
+  a_apb_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable);
+
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  // Nothing is taken or offered in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n |-> !s_axi_arready && !s_axi_awready && !s_axi_wready && !m_axi_rready && !m_axi_bready
+        && !s_axis_tready && !msg_in_ready && !apb_pready && !prt_vc_r_ready_r6
+        && !prt_vc_ar_ready_r6 && !s_axi_rvalid && !s_axi_bvalid && !m_axi_arvalid
+        && !m_axi_awvalid && !m_axi_wvalid && !m_axis_tvalid && !msg_out_valid
+        && !prt_vc_ar_valid_t1 && !prt_vc_r_valid_t1 && !prt_vc_aw_valid_t1 && !prt_vc_w_valid_t1
+        && !prt_vc_b_valid_t1 && !prt_vc_aw_ready_r6 && !prt_vc_w_ready_r6 && !prt_vc_b_ready_r6
+        && !prt_lan_fatal);
+
+endmodule
+
+bind ura_ports ura_ports_checker u_ports_checker (.*);

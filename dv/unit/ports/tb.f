@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/ports/ports.f
+dv/sva/ura_ports_checker.sv
+dv/unit/ports/tb_ports.sv
