@@ -1,0 +1,186 @@
+Receive parser
+==============
+
+The parser turns the slot byte stream of received DATA and DATA_CREDIT flits back into records for the receive queues.
+The retry unit writes the payload of every accepted flit into an eight-entry payload FIFO at the end of r4.
+In r5 we frame one slot, look it up in the 32-entry table and extract its eight fields, and the record leaves on ``prs_vc_valid_r6``.
+Nothing about slot layouts is built into the RTL apart from the slot type nibble, the NOP code and the credit block size.
+
+The unit is ``ura_prs`` with three submodules: ``ura_prs_fifo`` (payload FIFO), ``ura_prs_field`` (one field extractor, eight copies) and ``ura_prs_shift`` (the narrow window shifter used by the extractors and by the length field).
+Private sizes and the FIFO entry type are in ``ura_prs_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``rty_prs_valid_r4``
+     - in
+     - write one payload into the FIFO, allowed only while ``prs_rty_room_r4`` is high
+   * - ``rty_prs_payload_r4``
+     - in
+     - flit payload, payload byte p in bits [8p+7:8p], credit block included
+   * - ``rty_prs_credit_r4``
+     - in
+     - the payload starts with a credit block
+   * - ``prs_rty_room_r4``
+     - out
+     - the FIFO has a free entry, from registered state only
+   * - ``prs_vc_valid_r6``
+     - out
+     - one record, at most one per cycle
+   * - ``prs_vc_chan_r6``
+     - out
+     - channel from the table entry
+   * - ``prs_vc_rec_r6``
+     - out
+     - record image, field k in lane k
+   * - ``csr_prs_table``
+     - in
+     - the 32 table entries, static while the link is up
+   * - ``lan_all_fec_mode``
+     - in
+     - payload length, 52 bytes with FEC on and 58 with FEC off
+   * - ``lan_all_down``
+     - in
+     - clears the FIFO, framing position, state bit and error halt
+   * - ``prs_csr_evt``
+     - out
+     - ``bad_slot`` and ``bad_length`` pulses
+
+Payload FIFO
+------------
+
+The FIFO holds eight payloads of 464 bits plus the credit flag, in flops (3,720 bits).
+Room is simply "fewer than eight entries" at the start of the cycle, so the retry unit can use it in r4 without a path through the parser.
+A full FIFO makes the retry unit drop and NAK the flit, and go-back-N brings it back later.
+The FIFO shows its two oldest entries (head and next) and can pop zero, one or two entries a cycle.
+The pop count is the last thing the framer decides, so the FIFO forms the pointer and count values for every pop count beforehand and the pop count only selects among them.
+
+Framing
+-------
+
+The framer keeps a byte position inside the head payload and a start flag.
+The start flag means "at the first slot byte of the head payload", which is byte 7 when the head carries a credit block and byte 0 otherwise.
+We keep the flag instead of the position because the flit after a finished one may not have arrived yet, and its credit flag is not known until it does.
+
+Every cycle the head payload (its first 52 or 58 bytes) is joined with the next payload, less its credit block, and shifted down to the slot position.
+This window of up to 116 bytes holds the current slot at bit 0, and a slot is at most one payload long, so it always fits.
+The low nibble of window byte 0 is the slot type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action
+   * - type 0 (NOP)
+     - no record, pop the head, next slot at the start of the following payload
+   * - slot ends inside the head payload
+     - record, position moves on by the slot length
+   * - slot ends exactly at the end of the head payload
+     - record, pop the head, start flag set
+   * - slot runs into the next payload, which is in the FIFO
+     - record, pop the head, position is the remainder counted from the next payload's slot start
+   * - slot ends exactly at the end of the next payload
+     - record, pop both, start flag set
+   * - slot runs into the next payload, which has not arrived
+     - wait
+
+A NOP is handled without the table, so entries 0 and 16 are never read.
+The state bit starts at 0 and takes the entry's ``NEXT_STATE`` after every slot that produces a record.
+NOP slots and errors leave it unchanged.
+
+Before the next payload arrives, the part of the window past the head payload holds an old FIFO entry.
+We therefore trust a slot length taken from a length field only when that field lies inside the head payload or the next payload is present.
+Otherwise stale bytes could frame a slot at the wrong length or raise a false error.
+
+Table lookup and fields
+-----------------------
+
+The table index is ``{state, slot type}``.
+The slot length is ``LEN_BASE`` plus, when ``LEN_WIDTH`` is nonzero, the ``LEN_WIDTH``-bit value at slot bit ``LEN_OFFSET``.
+Field k is the ``WIDTH_M1 + 1`` bits at slot bit ``OFFSET``, zero-extended into lane k of the record image, and a field with ``EN`` clear gives a zero lane.
+A field may run past the end of its slot, as in the stream last-chunk layout, and every bit past the slot end reads as zero.
+That keeps the record independent of what follows the slot and of whether the next flit has arrived.
+
+Each extractor is a nine-stage shifter that shifts by the high offset bit first and keeps only the bits a 64-bit result can still reach, so it needs about 1,100 two-input muxes instead of a full 575-bit barrel shifter.
+The same shifter, seven bits wide, reads the length field.
+
+Example entry
+~~~~~~~~~~~~~
+
+Take the stream last chunk with FEC on, entry 9 (state 0, slot type 9) of the default table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry field
+     - value
+   * - ``VALID``, ``CHAN``, ``NEXT_STATE``
+     - 1, STRM (5), 0
+   * - ``LEN_BASE``, ``LEN_WIDTH``, ``LEN_OFFSET``
+     - 3, 6, 14
+   * - field 7
+     - ``EN`` 1, ``OFFSET`` 4, ``WIDTH_M1`` 15
+   * - field k for k = 0 to 6
+     - ``EN`` 1, ``OFFSET`` 24 + 64k, ``WIDTH_M1`` 63
+
+Suppose a chunk with 20 data bytes starts at payload byte 45 of a flit, and the flit behind it carries a credit block.
+Slot bits 19 to 14 hold the count, 20, so the slot is 3 + 20 = 23 bytes long.
+Seven bytes are in the first flit (payload bytes 45 to 51), so the framer waits for the second flit, pops the first one and continues at payload byte 7 + 16 = 23 of the second.
+Lane 7 receives slot bits 4 to 19 (count in bits 15:10 and the ``eop`` flag in bit 9).
+Lanes 0 and 1 receive chunk bytes 0 to 15 from slot bits 24 to 151.
+Lane 2 starts at slot bit 152, but the slot ends at bit 184, so only its low 32 bits (chunk bytes 16 to 19) are filled.
+Lanes 3 to 6 are zero.
+
+Protocol errors
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - event
+   * - entry with ``VALID`` clear
+     - ``bad_slot``
+   * - length of zero
+     - ``bad_length``
+   * - length over one payload (52 or 58 bytes)
+     - ``bad_length``
+   * - slot that would reach a third flit (for example a full-payload slot starting in the last six bytes of a flit followed by one with a credit block)
+     - ``bad_length``
+
+A legal formatter never sends the last case, because its packing window is two flits.
+After an error the event pulses once, no record is sent for the slot, and the parser stops framing.
+The FIFO then fills and the retry unit NAKs further flits until ``lan_all_down`` clears the parser.
+
+Timing
+------
+
+A payload written at the end of r4 is framed in the next cycle, so the first slot of a flit is valid at the receive queue in r6 and the second in the cycle after (7 and 8 cycles from the PHY).
+
+The framing loop (position, window, type, table entry, length field, fit checks, pop count and back to the FIFO pointers) is the longest path.
+We keep it short in three ways.
+The head room, the room in both payloads and the position after the length base are formed from registered state and the table entry while the length field is still being shifted out, so only a 7-bit compare and a small adder follow the length field.
+The next payload's credit block is removed with a 2:1 mux, not a shifter.
+The FIFO selects precomputed pointers and counts by the pop count.
+
+The field masks use the same split, so the slot end is added to a precomputed ``8 * LEN_BASE - OFFSET`` per field.
+
+Mapped to the SG13G2 cells by Yosys and ABC without placement, the unit has about 45,700 cells (0.71 mm²) and the worst register-to-register path is this loop, 36 cells long.
+It has not yet been timed after placement.
+The table select and the window bits have very high fanout, so buffering will add stages there, and that run decides whether the loop needs more precomputation.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/prs``) runs the default table for both FEC modes and random legal tables with random field offsets and widths, lengths from fields and state changes.
+Its encoder builds slots from the table definition, packs them into flits with credit blocks, straddling and NOP padding at random, and writes them at random rates while obeying the room flag.
+Expected records come from a bit-level reference extraction of the encoded slot.
+It also checks the 2 and 3 cycle latency from the write to the first and second record, link down and reset in mid-traffic with a write in the first cycle after each, and the four error cases followed by a full FIFO and no further records.
+The run fails if straddling, a double pop, NOP padding, a full FIFO, waiting for the next flit or a length field was never exercised.
+``ura_prs_checker`` is bound to ``ura_prs`` and checks the FIFO handshake and occupancy, one framing outcome per cycle, the halt after an error and that the state bit changes only on a framed slot.

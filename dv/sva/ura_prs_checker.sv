@@ -1,0 +1,117 @@
+// Assertions of the receive parser
+module ura_prs_checker
+  import ura_pkg::*;
+  import ura_prs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic lan_all_down,
+    input logic rty_prs_valid_r4,
+    input logic prs_rty_room_r4,
+    input logic [URA_PRS_COUNT_BITS-1:0] fifo_count_r5,
+    input logic [URA_PRS_POP_BITS-1:0] fifo_pop_r5,
+    input logic frame_r5,
+    input logic slot_nop_r5,
+    input logic take_r5,
+    input logic bad_slot_r5,
+    input logic bad_length_r5,
+    input logic frame_state_r5,
+    input logic frame_halt_r5,
+    input logic prs_vc_valid_r6,
+    input ura_prs_evt_t prs_csr_evt
+);
+
+  localparam logic [URA_PRS_COUNT_BITS-1:0] DEPTH = URA_PRS_COUNT_BITS'(URA_PRS_FIFO_DEPTH);
+
+  logic fifo_push;
+  assign fifo_push = rty_prs_valid_r4 && prs_rty_room_r4;
+
+  // Payload FIFO
+  property write_needs_room_p;
+    @(posedge clk) disable iff (!rst_n) rty_prs_valid_r4 |-> prs_rty_room_r4;
+  endproperty
+  assert property (write_needs_room_p)
+  else $error("payload written while the FIFO is full");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count_r5 <= DEPTH)
+  else $error("payload FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) URA_PRS_COUNT_BITS'(fifo_pop_r5) <= fifo_count_r5)
+  else $error("payload FIFO underflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) prs_rty_room_r4 == (fifo_count_r5 != DEPTH))
+  else $error("room is not the registered free-entry flag");
+
+  property count_tracks_p;
+    @(posedge clk) disable iff (!rst_n) !lan_all_down |=> fifo_count_r5 == $past(
+        fifo_count_r5
+    ) + URA_PRS_COUNT_BITS'($past(
+        fifo_push
+    )) - URA_PRS_COUNT_BITS'($past(
+        fifo_pop_r5
+    ));
+  endproperty
+  assert property (count_tracks_p)
+  else $error("payload FIFO count does not follow pushes and pops");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lan_all_down |=> fifo_count_r5 == '0)
+  else $error("payload FIFO not cleared by link down");
+
+  // One slot per cycle
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {frame_r5 && slot_nop_r5, take_r5, bad_slot_r5, bad_length_r5}
+  ))
+  else $error("more than one framing outcome in a cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (take_r5 || bad_slot_r5 || bad_length_r5) |-> frame_r5)
+  else $error("slot outcome without a framed slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) prs_vc_valid_r6 |-> $past(take_r5))
+  else $error("record without a framed slot");
+
+  // State and halt
+  property state_on_slot_p;
+    @(posedge clk) disable iff (!rst_n) !lan_all_down && (frame_state_r5 != $past(
+        frame_state_r5
+    )) |-> $past(
+        take_r5
+    ) || $past(
+        lan_all_down
+    );
+  endproperty
+  assert property (state_on_slot_p)
+  else $error("parser state changed without a framed slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frame_halt_r5 |-> !frame_r5)
+  else $error("parser consumed a slot after a protocol error");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (bad_slot_r5 || bad_length_r5) |=> frame_halt_r5 || $past(
+      lan_all_down
+  ))
+  else $error("protocol error did not stop the parser");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {prs_csr_evt.bad_slot, prs_csr_evt.bad_length}
+  ))
+  else $error("two parser events at once");
+
+endmodule
+
+bind ura_prs ura_prs_checker u_ura_prs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lan_all_down(lan_all_down),
+    .rty_prs_valid_r4(rty_prs_valid_r4),
+    .prs_rty_room_r4(prs_rty_room_r4),
+    .fifo_count_r5(fifo_count_r5),
+    .fifo_pop_r5(fifo_pop_r5),
+    .frame_r5(frame_r5),
+    .slot_nop_r5(slot_nop_r5),
+    .take_r5(take_r5),
+    .bad_slot_r5(bad_slot_r5),
+    .bad_length_r5(bad_length_r5),
+    .frame_state_r5(frame_state_r5),
+    .frame_halt_r5(frame_halt_r5),
+    .prs_vc_valid_r6(prs_vc_valid_r6),
+    .prs_csr_evt(prs_csr_evt)
+);
