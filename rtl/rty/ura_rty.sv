@@ -41,5 +41,434 @@ module ura_rty
     output ura_rty_evt_t rty_csr_evt
 );
 
+  // We number DATA flits with N, keep every unacknowledged one in the replay
+  // buffer at index seq mod 64, and retire them as the peer's ACK field moves
+  // the oldest pointer O. A NAK, an ACK timeout or a recovery restarts replay
+  // from a given sequence number, and the header, ACK field and credit block
+  // are written after the transmit multiplexer, so replays carry current values.
+  // On the receive side we accept only the flit numbered E, send one NAK per
+  // loss and drop everything else until E arrives.
+
+  localparam int unsigned INDEX_BITS = $clog2(URA_REPLAY_DEPTH);
+  localparam int unsigned HDR_BITS = URA_HDR_BYTES * 8;
+  localparam int unsigned CREDIT_BITS = URA_CREDIT_BYTES * 8;
+  localparam int unsigned FEC_PAYLOAD_BITS = URA_PAYLOAD_FEC_BYTES * 8;
+  localparam int unsigned INTERVAL_BITS = $bits(csr_all_cfg.credit_interval);
+  localparam int unsigned TIMER_BITS = $bits(csr_all_cfg.ack_timeout);
+
+  typedef logic [URA_SEQ_BITS-1:0] seq_t;
+  typedef logic [URA_ACK_BITS-1:0] ack_t;
+  typedef logic [TIMER_BITS-1:0] timer_t;
+
+  localparam seq_t MAX_UNACKED = seq_t'(URA_MAX_UNACKED);
+
+  // Quarter of each receive queue, in ura_chan_e order
+  localparam ura_credit_blk_t CREDIT_QUARTER = {
+    8'(URA_DEPTH_MSG / 4),
+    8'(URA_DEPTH_STRM / 4),
+    8'(URA_DEPTH_B / 4),
+    8'(URA_DEPTH_R / 4),
+    8'(URA_DEPTH_W / 4),
+    8'(URA_DEPTH_AW / 4),
+    8'(URA_DEPTH_AR / 4)
+  };
+
+  typedef struct packed {
+    ura_payload_t  payload;
+    ura_flit_hdr_t hdr;
+  } stored_flit_t;
+
+  seq_t next_seq_q;
+  seq_t oldest_seq_q;
+  seq_t expected_seq_q;
+  seq_t unacked;
+  logic window_open;
+  logic link_clear;
+
+  assign link_clear = lan_all_down;
+  assign unacked = next_seq_q - oldest_seq_q;
+  assign window_open = (unacked < MAX_UNACKED);
+
+  // ---------------------------------------------------------------------------
+  // Transmit multiplexer, t3
+
+  logic nak_pending_q;
+  logic replay_active_q;
+  logic held_valid_q;
+  logic send_t3;
+  logic nak_send_t3;
+  logic replay_send_t3;
+  logic take_t3;
+  logic credit_insert_t3;
+  ura_flit_hdr_t tx_hdr_t3;
+  ura_payload_t tx_body_t3;
+  ura_payload_t tx_payload_t3;
+  ura_payload_t payload_mask;
+  stored_flit_t store_flit_t3;
+  stored_flit_t replay_flit_t3;
+
+  assign payload_mask = (lan_all_fec_mode == URA_FEC_SSC3) ?
+      ura_payload_t'({FEC_PAYLOAD_BITS{1'b1}}) : '1;
+
+  // Priority: NAK, replay, new DATA, NULL
+  assign send_t3 = lan_all_active && lan_rty_ready_t3;
+  assign nak_send_t3 = send_t3 && nak_pending_q;
+  assign replay_send_t3 = send_t3 && !nak_pending_q && held_valid_q;
+  assign take_t3 = send_t3 && !nak_pending_q && !replay_active_q && fmt_rty_valid_t3 && window_open;
+
+  assign rty_lan_valid_t3 = lan_all_active;
+  assign rty_fmt_take_t3 = take_t3;
+
+  always_comb begin
+    tx_hdr_t3.ack = ack_t'(expected_seq_q);
+    tx_hdr_t3.seq = expected_seq_q;
+    tx_hdr_t3.flit_type = URA_FLIT_NULL;
+    tx_body_t3 = '0;
+    if (nak_pending_q) begin
+      tx_hdr_t3.flit_type = URA_FLIT_NAK;
+    end else if (held_valid_q) begin
+      tx_hdr_t3.seq = replay_flit_t3.hdr.seq;
+      tx_hdr_t3.flit_type = replay_flit_t3.hdr.flit_type;
+      tx_body_t3 = replay_flit_t3.payload;
+    end else if (take_t3) begin
+      tx_hdr_t3.seq = next_seq_q;
+      tx_hdr_t3.flit_type = fmt_rty_credit_t3 ? URA_FLIT_DATA_CREDIT : URA_FLIT_DATA;
+      tx_body_t3 = fmt_rty_payload_t3 & payload_mask;
+    end
+  end
+
+  assign credit_insert_t3 = (tx_hdr_t3.flit_type != URA_FLIT_DATA);
+
+  always_comb begin
+    tx_payload_t3 = tx_body_t3;
+    if (credit_insert_t3) begin
+      tx_payload_t3[CREDIT_BITS-1:0] = vc_rty_freed;
+    end
+  end
+
+  assign rty_itg_flit_t3 = ura_flit_t'({tx_payload_t3, tx_hdr_t3});
+
+  // ---------------------------------------------------------------------------
+  // Replay buffer
+
+  seq_t read_seq_q;
+  logic replay_start;
+  logic replay_stop;
+  seq_t replay_from;
+  logic replay_write_t3;
+  logic replay_read_t3;
+
+  // Reads run one flit slot ahead, and we rely on the wrapper keeping its read
+  // data until the next access to hold the flit until lanes takes it. New data
+  // waits for the replay to end, so no write can land between a read and its use.
+  assign replay_write_t3 = take_t3;
+  assign replay_read_t3 = replay_active_q && !replay_start && !replay_stop &&
+      (read_seq_q != next_seq_q) && (!held_valid_q || replay_send_t3);
+
+  assign store_flit_t3.hdr = tx_hdr_t3;
+  assign store_flit_t3.payload = tx_body_t3;
+
+  ura_ram_1p #(
+      .WIDTH(URA_STORED_BITS),
+      .DEPTH(URA_REPLAY_DEPTH)
+  ) u_replay_ram (
+      .clk(clk),
+      .en(replay_write_t3 || replay_read_t3),
+      .wr_en(replay_write_t3),
+      .addr(replay_write_t3 ? next_seq_q[INDEX_BITS-1:0] : read_seq_q[INDEX_BITS-1:0]),
+      .wr_data(store_flit_t3),
+      .rd_data(replay_flit_t3)
+  );
+
+  // Send sequence number
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_seq_q <= '0;
+    end else if (link_clear) begin
+      next_seq_q <= '0;
+    end else if (take_t3) begin
+      next_seq_q <= next_seq_q + 1'b1;
+    end
+  end
+
+  // Replay state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_active_q <= 1'b0;
+      read_seq_q <= '0;
+      held_valid_q <= 1'b0;
+    end else if (link_clear) begin
+      replay_active_q <= 1'b0;
+      read_seq_q <= '0;
+      held_valid_q <= 1'b0;
+    end else if (replay_start) begin
+      replay_active_q <= 1'b1;
+      read_seq_q <= replay_from;
+      held_valid_q <= 1'b0;
+    end else if (replay_stop) begin
+      replay_active_q <= 1'b0;
+      held_valid_q <= 1'b0;
+    end else if (replay_read_t3) begin
+      read_seq_q   <= read_seq_q + 1'b1;
+      held_valid_q <= 1'b1;
+    end else if (replay_send_t3) begin
+      held_valid_q <= 1'b0;
+      replay_active_q <= (read_seq_q != next_seq_q);
+    end else if (replay_active_q && !held_valid_q && (read_seq_q == next_seq_q)) begin
+      replay_active_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credit block scheduling
+
+  logic [INTERVAL_BITS-1:0] data_since_credit_q;
+  ura_credit_blk_t freed_sent_q;
+  logic credit_sent_t3;
+  logic data_sent_t3;
+  logic [URA_NUM_CHAN-1:0] freed_grown;
+
+  assign credit_sent_t3 = send_t3 && credit_insert_t3;
+  assign data_sent_t3   = send_t3 && (tx_hdr_t3.flit_type == URA_FLIT_DATA);
+
+  always_comb begin
+    for (int c = 0; c < URA_NUM_CHAN; c++) begin
+      freed_grown[c] = ((vc_rty_freed[c] - freed_sent_q[c]) >= CREDIT_QUARTER[c]);
+    end
+  end
+
+  assign rty_fmt_credit_due = (data_since_credit_q >= csr_all_cfg.credit_interval) ||
+      (|freed_grown);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_since_credit_q <= '0;
+      freed_sent_q <= '0;
+    end else if (link_clear) begin
+      data_since_credit_q <= '0;
+      freed_sent_q <= '0;
+    end else if (credit_sent_t3) begin
+      data_since_credit_q <= '0;
+      freed_sent_q <= vc_rty_freed;
+    end else if (data_sent_t3 && (data_since_credit_q != '1)) begin
+      data_since_credit_q <= data_since_credit_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Receive, r4
+
+  ura_flit_hdr_t rx_hdr_r4;
+  ura_payload_t rx_payload_r4;
+  logic rx_good_r4;
+  logic rx_bad_r4;
+  logic rx_sequenced_r4;
+  logic rx_in_order_r4;
+  logic rx_duplicate_r4;
+  logic rx_accept_r4;
+  logic rx_dup_drop_r4;
+  logic rx_gap_r4;
+  logic rx_fifo_drop_r4;
+  logic rx_error_r4;
+  seq_t rx_behind_r4;
+
+  assign rx_hdr_r4 = itg_rty_flit_r4[HDR_BITS-1:0];
+  assign rx_payload_r4 = itg_rty_flit_r4[HDR_BITS+:URA_PAYLOAD_BITS];
+  assign rx_good_r4 = itg_rty_valid_r4 && itg_rty_ok_r4 && !link_clear;
+  assign rx_bad_r4 = itg_rty_valid_r4 && !itg_rty_ok_r4 && !link_clear;
+  assign rx_sequenced_r4 = (rx_hdr_r4.flit_type == URA_FLIT_DATA) ||
+      (rx_hdr_r4.flit_type == URA_FLIT_DATA_CREDIT);
+
+  assign rx_behind_r4 = expected_seq_q - rx_hdr_r4.seq;
+  assign rx_in_order_r4 = (rx_behind_r4 == '0);
+  assign rx_duplicate_r4 = !rx_in_order_r4 && (rx_behind_r4 <= MAX_UNACKED);
+
+  assign rx_accept_r4 = rx_good_r4 && rx_sequenced_r4 && rx_in_order_r4 && prs_rty_room_r4;
+  assign rx_fifo_drop_r4 = rx_good_r4 && rx_sequenced_r4 && rx_in_order_r4 && !prs_rty_room_r4;
+  assign rx_dup_drop_r4 = rx_good_r4 && rx_sequenced_r4 && rx_duplicate_r4;
+  assign rx_gap_r4 = rx_good_r4 && rx_sequenced_r4 && !rx_in_order_r4 && !rx_duplicate_r4;
+  assign rx_error_r4 = rx_bad_r4 || rx_gap_r4 || rx_fifo_drop_r4;
+
+  assign rty_prs_valid_r4 = rx_accept_r4;
+  assign rty_prs_payload_r4 = rx_payload_r4;
+  assign rty_prs_credit_r4 = (rx_hdr_r4.flit_type == URA_FLIT_DATA_CREDIT);
+
+  assign rty_vc_credit_valid_r4 = rx_good_r4 && (rx_hdr_r4.flit_type != URA_FLIT_DATA);
+  assign rty_vc_credit_blk_r4 = rx_payload_r4[CREDIT_BITS-1:0];
+
+  // Receive sequence number
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_seq_q <= '0;
+    end else if (link_clear) begin
+      expected_seq_q <= '0;
+    end else if (rx_accept_r4) begin
+      expected_seq_q <= expected_seq_q + 1'b1;
+    end
+  end
+
+  assign rty_lan_rx_expected = expected_seq_q;
+
+  // ---------------------------------------------------------------------------
+  // NAK generation
+
+  logic   nak_mode_q;
+  logic   nak_waiting;
+  logic   nak_expire;
+  timer_t nak_timer_q;
+
+  // One NAK per loss, then silence until E arrives or the timer repeats it.
+  // A pending NAK is withdrawn when E is accepted before its flit slot.
+  assign nak_waiting = nak_mode_q && !nak_pending_q;
+  assign nak_expire = nak_waiting && (csr_all_cfg.nak_timeout != '0) &&
+      (nak_timer_q >= csr_all_cfg.nak_timeout);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_mode_q <= 1'b0;
+      nak_pending_q <= 1'b0;
+    end else if (link_clear || rx_accept_r4) begin
+      nak_mode_q <= 1'b0;
+      nak_pending_q <= 1'b0;
+    end else if (rx_error_r4 && !nak_mode_q) begin
+      nak_mode_q <= 1'b1;
+      nak_pending_q <= 1'b1;
+    end else if (nak_send_t3) begin
+      nak_pending_q <= 1'b0;
+    end else if (nak_expire) begin
+      nak_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_timer_q <= '0;
+    end else if (link_clear || !nak_waiting || nak_expire) begin
+      nak_timer_q <= '0;
+    end else if (nak_timer_q != '1) begin
+      nak_timer_q <= nak_timer_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Acknowledgement and replay requests
+
+  ack_t   ack_step_r4;
+  seq_t   ack_oldest_r4;
+  seq_t   explicit_step_r4;
+  logic   ack_fits_r4;
+  logic   explicit_fits_r4;
+  logic   nak_rcvd_r4;
+  logic   peer_resume;
+  seq_t   peer_step;
+  logic   ack_expire;
+  timer_t ack_timer_q;
+  logic   oldest_load_r4;
+  seq_t   oldest_next_r4;
+
+  // The ACK field is E mod 64 and at most 63 flits are outstanding, so the
+  // distance from O is exact. A step past N can only come from a broken peer,
+  // and we ignore it rather than retire flits that were never sent.
+  assign ack_step_r4 = rx_hdr_r4.ack - ack_t'(oldest_seq_q);
+  assign ack_oldest_r4 = oldest_seq_q + seq_t'(ack_step_r4);
+  assign ack_fits_r4 = (seq_t'(ack_step_r4) <= unacked);
+
+  // Explicit E in NULL and NAK, and a NAK's E, must lie in [O, N]
+  assign explicit_step_r4 = rx_hdr_r4.seq - oldest_seq_q;
+  assign explicit_fits_r4 = !rx_sequenced_r4 && (explicit_step_r4 <= unacked);
+  assign nak_rcvd_r4 = rx_good_r4 && (rx_hdr_r4.flit_type == URA_FLIT_NAK);
+
+  // Peer E from CONFIG must lie in [O, N]
+  assign peer_step = lan_rty_peer_expected - oldest_seq_q;
+  assign rty_lan_peer_ok = (peer_step <= unacked);
+  assign peer_resume = lan_rty_peer_valid && rty_lan_peer_ok && !link_clear;
+
+  always_comb begin
+    oldest_load_r4 = 1'b0;
+    oldest_next_r4 = ack_oldest_r4;
+    if (peer_resume) begin
+      oldest_load_r4 = 1'b1;
+      oldest_next_r4 = lan_rty_peer_expected;
+    end else if (rx_good_r4) begin
+      if (explicit_fits_r4) begin
+        oldest_load_r4 = (explicit_step_r4 != '0);
+        oldest_next_r4 = rx_hdr_r4.seq;
+      end else if (ack_fits_r4) begin
+        oldest_load_r4 = (ack_step_r4 != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_seq_q <= '0;
+    end else if (link_clear) begin
+      oldest_seq_q <= '0;
+    end else if (oldest_load_r4) begin
+      oldest_seq_q <= oldest_next_r4;
+    end
+  end
+
+  // ACK timeout: no progress of O while flits are outstanding
+  assign ack_expire = (unacked != '0) && !oldest_load_r4 && (csr_all_cfg.ack_timeout != '0) &&
+      (ack_timer_q >= csr_all_cfg.ack_timeout);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_timer_q <= '0;
+    end else if (link_clear || oldest_load_r4 || replay_start || (unacked == '0)) begin
+      ack_timer_q <= '0;
+    end else if (ack_timer_q != '1) begin
+      ack_timer_q <= ack_timer_q + 1'b1;
+    end
+  end
+
+  // A NAK or CONFIG naming N ends a replay, and a NAK overrides the timer
+  always_comb begin
+    replay_start = 1'b0;
+    replay_stop  = 1'b0;
+    replay_from  = oldest_seq_q;
+    if (peer_resume || (nak_rcvd_r4 && explicit_fits_r4)) begin
+      replay_from  = peer_resume ? lan_rty_peer_expected : rx_hdr_r4.seq;
+      replay_start = (replay_from != next_seq_q);
+      replay_stop  = (replay_from == next_seq_q);
+    end else if (ack_expire) begin
+      replay_start = 1'b1;
+    end
+  end
+
+  // CRC and check bytes belong to integrity, most CSR fields to other units
+  /* verilator lint_off UNUSEDSIGNAL */  // sink for inputs this unit does not read
+  logic unused_inputs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_inputs = ^{itg_rty_flit_r4[URA_FLIT_BITS-1:HDR_BITS+URA_PAYLOAD_BITS], csr_all_cfg};
+
+  // ---------------------------------------------------------------------------
+  // Events
+
+  ura_rty_evt_t evt_d;
+
+  always_comb begin
+    evt_d = '0;
+    evt_d.flit_sent = take_t3;
+    evt_d.flit_rcvd = rx_accept_r4;
+    evt_d.nak_sent = nak_send_t3;
+    evt_d.nak_rcvd = nak_rcvd_r4;
+    evt_d.replay = replay_start;
+    evt_d.ack_timeout = ack_expire && !peer_resume && !(nak_rcvd_r4 && explicit_fits_r4);
+    evt_d.seq_gap = rx_gap_r4;
+    evt_d.dup_drop = rx_dup_drop_r4;
+    evt_d.fifo_drop = rx_fifo_drop_r4;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rty_csr_evt <= '0;
+    end else if (link_clear) begin
+      rty_csr_evt <= '0;
+    end else begin
+      rty_csr_evt <= evt_d;
+    end
+  end
 
 endmodule

@@ -1,0 +1,324 @@
+Retry
+=====
+
+The retry unit numbers every DATA and DATA_CREDIT flit, keeps it in a 64-entry
+replay buffer until the peer acknowledges it, and resends from a given sequence
+number after a NAK, an ACK timeout or a recovery. On the receive side it
+accepts only the next flit in sequence, hands its payload to the parser, and
+asks for a replay when a flit is lost. The flit format, the ACK rules and the
+timeout registers are specified in the interface specification. This page
+covers how the unit is built and what the protocol models showed.
+
+Pointers
+--------
+
+We keep four sequence numbers, all 8 bits wide and compared mod 256.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - pointer
+     - meaning
+   * - N
+     - next sequence number to send as new data
+   * - O
+     - oldest unacknowledged flit; ``N - O`` is at most 63
+   * - E
+     - next sequence number our receiver expects, sent as ``rty_lan_rx_expected``
+   * - R
+     - next replay buffer entry to read while a replay runs
+
+New data is taken only while ``N - O`` is below 63, so entry ``N mod 64`` is
+never one that may still be replayed. ``lan_all_down`` clears every pointer,
+timer and flag.
+
+Transmit
+--------
+
+The unit works in t3. Whenever ``lan_all_active`` is high it drives
+``rty_lan_valid_t3``, and in every cycle with ``lan_rty_ready_t3`` it sends one
+flit, picked in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - flit
+     - condition
+     - header
+   * - NAK
+     - a NAK is pending
+     - seq = E, type NAK
+   * - replay
+     - the RAM output holds a replay flit
+     - seq and type as stored
+   * - new DATA
+     - ``fmt_rty_valid_t3``, fewer than 63 unacknowledged, no replay running
+     - seq = N, DATA or DATA_CREDIT after ``fmt_rty_credit_t3``
+   * - NULL
+     - otherwise
+     - seq = E, type NULL
+
+Every flit gets ``ack = E mod 64`` after this multiplexer, and every NULL, NAK
+and DATA_CREDIT flit gets ``vc_rty_freed`` in payload bytes 0 to 6 at the same
+point, so a replayed flit always carries current values. With FEC on, payload
+bytes 52 to 57 are forced to zero, and flit bytes past the payload are always
+zero. Integrity adds CRC and FEC to ``rty_itg_flit_t3`` in the same cycle, so
+the multiplexer is kept to a select on flopped state and the take decision,
+with one more level for the credit block.
+
+A new DATA flit is written to the replay buffer at index ``N mod 64`` in the
+cycle it is sent. The stored word holds the header and the payload as the
+formatter gave it. The buffer is ``ura_ram_1p``, whose read data arrives one
+cycle after the read. A replay therefore reads entry R one flit slot ahead, and
+the RAM output holds the flit until lanes takes it. The next read is issued in
+the cycle the held flit is sent, so a 16-lane link replays one flit a cycle.
+The first cycle after a replay starts has no flit ready, and a NULL goes out if
+lanes asks for one. New data waits until the replay ends, which is what keeps
+reads and writes out of the same cycle.
+
+``rty_fmt_credit_due`` is high when ``credit_interval`` DATA flits have been
+sent since the last credit block, or when any channel's freed count has grown
+by a quarter of its queue depth since the last block sent. Replayed DATA flits
+count toward the interval. A ``credit_interval`` of 0 keeps the flag high.
+
+Receive
+-------
+
+In r4 the unit sorts every flit from integrity. A flit that is not
+``itg_rty_ok_r4`` is dropped. For a good flit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - flit
+     - action
+   * - DATA or DATA_CREDIT, seq = E, ``prs_rty_room_r4``
+     - accepted. ``rty_prs_valid_r4`` in the same cycle, E increments
+   * - DATA or DATA_CREDIT, seq = E, no room
+     - dropped, ``fifo_drop``
+   * - DATA or DATA_CREDIT, seq in ``[E-63, E)``
+     - duplicate, dropped silently, ``dup_drop``
+   * - any other DATA or DATA_CREDIT
+     - gap, dropped, ``seq_gap``
+   * - NULL, NAK or DATA_CREDIT
+     - credit block to ``rty_vc_credit_valid_r4``, whatever the sequence fate
+
+A bad flit, a gap or a full FIFO sends the receiver into NAK mode with one NAK
+pending. The NAK goes out at the next flit slot. While in NAK mode further
+losses send nothing. When ``nak_timeout`` cycles pass after the NAK was sent,
+another NAK is made pending. Accepting flit E ends NAK mode and withdraws a NAK
+that has not gone out yet, because nothing is missing any more.
+
+Acknowledgement and replay
+--------------------------
+
+Every good flit moves O to ``O + ((ack - O) mod 64)``. A NULL or NAK also
+carries E in its sequence field, which we apply when it lies in ``(O, N]``. A
+step that would pass N can only come from a broken peer, and we ignore it.
+
+A replay starts from a sequence number in one of three ways, checked in this
+order:
+
+#. ``lan_rty_peer_valid`` during recovery, when ``lan_rty_peer_expected`` lies
+   in ``[O, N]`` (``rty_lan_peer_ok``). O is set to the peer's E.
+#. A good NAK whose E lies in ``[O, N]``.
+#. No movement of O for ``ack_timeout`` cycles while flits are unacknowledged.
+   The replay starts from O.
+
+A start restarts a replay under way and drops the flit held at the RAM output.
+A NAK or CONFIG naming N itself ends a running replay instead, since the flit
+the peer asks for has not been sent yet. Flits that are acknowledged while a
+replay runs are still resent, and the peer drops them as duplicates. This keeps
+the read pointer free of the ACK path.
+
+The ACK timer is cleared when O moves, when a replay starts and when nothing
+is outstanding. It must be set longer than the ACK round trip, or a replay will
+be restarted before its first ACK returns.
+
+Events
+------
+
+``rty_csr_evt`` is registered, one cycle after the flit that caused it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - event
+     - pulse
+   * - ``flit_sent``
+     - new DATA or DATA_CREDIT flit sent (replays are not counted)
+   * - ``flit_rcvd``
+     - flit accepted
+   * - ``nak_sent``
+     - NAK flit sent
+   * - ``nak_rcvd``
+     - good NAK received
+   * - ``replay``
+     - replay started, for any of the three reasons
+   * - ``ack_timeout``
+     - replay started by the ACK timer
+   * - ``seq_gap``, ``dup_drop``, ``fifo_drop``
+     - as in the receive table
+
+Choices the specification leaves open
+-------------------------------------
+
+* ``ACK_TIMEOUT`` or ``NAK_TIMEOUT`` set to 0 turns that timer off.
+* A NAK naming N ends a running replay.
+* The ACK timer does not expire in a cycle where O moves.
+* A pending NAK is withdrawn when flit E is accepted first.
+* A NAK received for a sequence number in the same cycle as a new DATA flit is
+  sent compares against N before that flit, so it does not replay the flit
+  going out in that cycle.
+
+Protocol models
+---------------
+
+The ACK, NAK and replay rules were checked with two Murphi models in
+``model/``, run by ``make model`` with rumur. ``rty_link.m`` models the
+messages between two adapters, and ``rty_pipe.m`` models the retry pipeline one
+clock at a time.
+
+Both run at a reduced size: 3-bit sequence numbers, a window of 3
+unacknowledged flits, an ACK field and replay buffer index of E mod 4, and data
+labels mod 16. The rules depend on these sizes only through three relations,
+which hold at both sizes:
+
+* the window is one less than the ACK modulus (63 and 64, or 3 and 4), so the
+  ACK step from O is exact;
+* the replay buffer has as many entries as the ACK modulus, so entry
+  ``N mod 64`` is never an unacknowledged one;
+* twice the window fits in the sequence space (126 in 256, or 6 in 8), so
+  duplicates ``[E-W, E)`` and flits still to come ``[E, E+W)`` never overlap.
+
+The model sizes meet the last relation with less slack than the RTL, so they
+are the harder case. A window of 3 is the smallest at which a NAK, an ACK
+timeout and a replay can all be in flight together.
+
+Message model
+~~~~~~~~~~~~~
+
+Side A sends DATA and side B returns NULL, NAK and its own DATA flits, which
+matter to A only through their ACK field. Each direction is an in-order
+channel of two flits. Any flit in flight can be corrupted (the receiver sees a
+bad flit) or lost outright. Up to two link events are taken from a running
+link: a recovery, in which both sides keep their state and resume through
+CONFIG, or a reset of one side alone, which sets the fresh-start flag. Timers
+are free to expire whenever their condition holds, which covers every timeout
+value. A flit that a side does not expect in its state (a flit during CONFIG,
+CONFIG while active, an ACK step or explicit E outside ``[O, N]``, a peer E
+outside the window in recovery without a fresh start) is an error. B checks
+that it delivers the data labels in order, each once, and never one sent
+before the last fresh start. A liveness property requires that a delivery is
+always reachable.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+One rule is one clock. Its parameters are the inputs of that cycle: lane
+ready on both sides, a formatter flit, parser room, a corrupted flit on either
+link, and either timer expiring. The model holds the transmit multiplexer with
+its priorities, the replay buffer with its one-cycle read latency and held
+output, the receive accept with NAK mode, and the ACK and NAK updates of O and
+the replay pointer, with two link registers between t3 and the far r4. It
+checks delivery order and exactly-once, that the buffer is never read and
+written in one cycle, that a replayed entry was not overwritten, that the held
+flit is the one just before R, and that a gap only follows an earlier drop (so
+the transmitter never skips a flit). The same liveness property is checked.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - time
+     - result
+   * - ``rty_link``
+     - 5,302,370
+     - 56,470,092
+     - 110 s
+     - no error
+   * - ``rty_pipe``
+     - 259,278
+     - 28,926,944
+     - 98 s
+     - no error
+
+The models leave out the credit block (its counts are absolute, so loss and
+repetition do no harm), data in the B to A direction beyond the ACK field, NAK
+flits from A's own receiver (so A's NAK-over-replay priority is covered only
+by the unit testbench), corruption of CONFIG, which training and lanes
+protect, and more than two link events per run. The pipeline model has no
+recovery, and its link is two registers deep where the real round trip is
+longer.
+
+Findings
+~~~~~~~~
+
+Variants of the models, each with one rule removed, give the counterexamples
+below. Each is written as a test case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - rule removed
+     - stimulus
+     - expected
+   * - fresh-start flag in CONFIG
+     - A sends DATA 0, which is lost in a recovery. A starts replaying 0. B is
+       reset alone, so its E is 0 again, inside A's window ``[0, 1]``.
+     - A sees B's fresh-start flag and takes the DOWN actions. B never
+       delivers the payload of the old flit 0, and the first flit after link-up
+       is new data with sequence number 0.
+   * - fresh-start flag in CONFIG
+     - A sends DATA 0, B accepts it (E = 1). A is reset alone and comes back
+       with N = 0.
+     - B takes the DOWN actions. Without them B would drop A's new flit 0 as a
+       duplicate and A would retire it on B's ACK of 1, losing it.
+   * - ACK timeout
+     - A sends one DATA flit, which is lost, and then only NULL flits.
+     - B sees no gap and sends no NAK. After ``ACK_TIMEOUT`` cycles A replays
+       from O and B delivers the flit once.
+   * - replay read waits for the held flit
+     - A NAK starts a replay on a 4-lane link (lanes take a flit every fourth
+       cycle).
+     - Replayed flits go out with consecutive sequence numbers and none is
+       skipped.
+   * - new data waits for the replay
+     - The formatter offers a flit in every cycle while a replay runs.
+     - No new flit is taken until the replay ends, and the replay buffer is
+       never read and written in one cycle.
+   * - duplicate range ``[E-63, E)``
+     - Every flit from B to A is lost while A sends a full window. A replays
+       all 63 flits after ``ACK_TIMEOUT``.
+     - B drops all 63 as duplicates and sends no NAK.
+
+The NAK timer is not needed for progress. With it removed the message model
+still passes, because the ACK timeout recovers every lost NAK. It only shortens
+the recovery. With the ACK timer removed as well, or with the ACK timer alone
+removed, the liveness property fails.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/rty`` connects two retry units through a delay
+line of 6 cycles each way, with formatter, parser and credit models on both
+sides and a reference model of the rules on this page. It checks every flit
+header, payload and credit block at send time, every accept, drop and credit
+output, every event, and end-to-end delivery of every flit exactly once after
+each phase. The phases are one-way traffic past sequence wrap with only NULL
+flits coming back, a full window with the peer parser out of room, two-way
+traffic on slow lanes with FEC off, injected duplicates, lost and corrupted
+flits at every lane width, a lost flit recovered by the ACK timeout, a full
+window of duplicates, short timeouts against running replays, and recoveries
+in mid-traffic. ``dv/sva/ura_rty_checker.sv`` holds the window, pointer,
+accept, handshake and single-port assertions. Seeds 1 to 40 pass.

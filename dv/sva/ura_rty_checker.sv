@@ -1,0 +1,80 @@
+// Retry invariants
+module ura_rty_checker
+  import ura_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic fmt_rty_valid_t3,
+    input logic rty_fmt_take_t3,
+    input logic rty_lan_valid_t3,
+    input logic lan_rty_ready_t3,
+    input logic rty_prs_valid_r4,
+    input logic prs_rty_room_r4,
+    input logic lan_all_down,
+    input logic [URA_SEQ_BITS-1:0] next_seq_q,
+    input logic [URA_SEQ_BITS-1:0] oldest_seq_q,
+    input logic [URA_SEQ_BITS-1:0] expected_seq_q,
+    input logic oldest_load_r4,
+    input logic [URA_SEQ_BITS-1:0] oldest_next_r4,
+    input logic replay_write_t3,
+    input logic replay_read_t3
+);
+
+  typedef logic [URA_SEQ_BITS-1:0] seq_t;
+
+  seq_t unacked;
+  assign unacked = next_seq_q - oldest_seq_q;
+
+  // Window
+  a_unacked_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) unacked <= seq_t'(URA_MAX_UNACKED));
+
+  a_oldest_not_past_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oldest_load_r4 |-> (seq_t'(oldest_next_r4 - oldest_seq_q) <= unacked));
+
+  // Receive sequence
+  a_expected_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lan_all_down && !rty_prs_valid_r4 |=> $stable(
+      expected_seq_q
+  ));
+
+  a_expected_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lan_all_down && rty_prs_valid_r4 |=> expected_seq_q == seq_t'($past(
+      expected_seq_q
+  ) + 1'b1));
+
+  a_accept_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rty_prs_valid_r4 |-> prs_rty_room_r4);
+
+  // Formatter handshake
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rty_fmt_take_t3 |-> fmt_rty_valid_t3 && rty_lan_valid_t3 && lan_rty_ready_t3);
+
+  // Single-port replay buffer
+  a_replay_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(replay_write_t3 && replay_read_t3));
+
+endmodule
+
+bind ura_rty ura_rty_checker u_rty_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fmt_rty_valid_t3(fmt_rty_valid_t3),
+    .rty_fmt_take_t3(rty_fmt_take_t3),
+    .rty_lan_valid_t3(rty_lan_valid_t3),
+    .lan_rty_ready_t3(lan_rty_ready_t3),
+    .rty_prs_valid_r4(rty_prs_valid_r4),
+    .prs_rty_room_r4(prs_rty_room_r4),
+    .lan_all_down(lan_all_down),
+    .next_seq_q(next_seq_q),
+    .oldest_seq_q(oldest_seq_q),
+    .expected_seq_q(expected_seq_q),
+    .oldest_load_r4(oldest_load_r4),
+    .oldest_next_r4(oldest_next_r4),
+    .replay_write_t3(replay_write_t3),
+    .replay_read_t3(replay_read_t3)
+);
