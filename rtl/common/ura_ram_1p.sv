@@ -16,7 +16,9 @@ module ura_ram_1p #(
   localparam int unsigned MACROS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
 
   logic [MACROS*MACRO_BITS-1:0] wr_data_padded;
+  /* verilator lint_off UNUSEDSIGNAL */  // padding bits above WIDTH are never read
   logic [MACROS*MACRO_BITS-1:0] rd_data_padded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_data_padded = {{(MACROS * MACRO_BITS - WIDTH) {1'b0}}, wr_data};
   assign rd_data = rd_data_padded[WIDTH-1:0];

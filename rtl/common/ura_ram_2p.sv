@@ -17,30 +17,36 @@ module ura_ram_2p #(
   localparam int unsigned MACROS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
 
   logic [MACROS*MACRO_BITS-1:0] wr_data_padded;
+  /* verilator lint_off UNUSEDSIGNAL */  // padding bits above WIDTH are never read
   logic [MACROS*MACRO_BITS-1:0] rd_data_padded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_data_padded = {{(MACROS * MACRO_BITS - WIDTH) {1'b0}}, wr_data};
   assign rd_data = rd_data_padded[WIDTH-1:0];
+
+  /* verilator lint_off UNUSEDSIGNAL */  // port A only writes
+  logic [MACROS*MACRO_BITS-1:0] write_port_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Port A writes and port B reads, so a read of the address being written
   // in the same cycle returns the old word.
   for (genvar m = 0; m < MACROS; m++) begin : g_macro
     RM_IHPSG13_2P_64x32_c2 u_macro (
-        .A_CLK(clk),
-        .A_MEN(wr_en),
-        .A_WEN(wr_en),
-        .A_REN(1'b0),
+        .A_CLK (clk),
+        .A_MEN (wr_en),
+        .A_WEN (wr_en),
+        .A_REN (1'b0),
         .A_ADDR(wr_addr),
-        .A_DIN(wr_data_padded[m*MACRO_BITS+:MACRO_BITS]),
-        .A_DLY(1'b1),
-        .A_DOUT(),
-        .B_CLK(clk),
-        .B_MEN(rd_en),
-        .B_WEN(1'b0),
-        .B_REN(rd_en),
+        .A_DIN (wr_data_padded[m*MACRO_BITS+:MACRO_BITS]),
+        .A_DLY (1'b1),
+        .A_DOUT(write_port_data[m*MACRO_BITS+:MACRO_BITS]),
+        .B_CLK (clk),
+        .B_MEN (rd_en),
+        .B_WEN (1'b0),
+        .B_REN (rd_en),
         .B_ADDR(rd_addr),
-        .B_DIN('0),
-        .B_DLY(1'b1),
+        .B_DIN ('0),
+        .B_DLY (1'b1),
         .B_DOUT(rd_data_padded[m*MACRO_BITS+:MACRO_BITS])
     );
   end

@@ -8,4 +8,5 @@ rtl/ports/ura_prt_mgr_write.sv
 rtl/ports/ura_prt_counters.sv
 rtl/ports/ura_prt_table.sv
 rtl/ports/ura_prt_regs.sv
+rtl/ports/ura_prt_msg.sv
 rtl/ports/ura_ports.sv

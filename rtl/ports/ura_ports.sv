@@ -349,29 +349,42 @@ module ura_ports
       .lan_all_down(lan_all_down)
   );
 
-  // Stream and message ports, held idle
+  // Messages
+  ura_prt_msg u_msg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .msg_in_valid(msg_in_valid),
+      .msg_in_ready(msg_in_ready),
+      .msg_in_data(msg_in_data),
+      .msg_out_valid(msg_out_valid),
+      .msg_out_ready(msg_out_ready),
+      .msg_out_data(msg_out_data),
+      .prt_vc_msg_valid_t1(prt_vc_msg_valid_t1),
+      .prt_vc_msg_rec_t1(prt_vc_msg_rec_t1),
+      .vc_prt_msg_ready_t1(vc_prt_msg_ready_t1),
+      .vc_prt_msg_valid_r6(vc_prt_msg_valid_r6),
+      .vc_prt_msg_rec_r6(vc_prt_msg_rec_r6),
+      .prt_vc_msg_ready_r6(prt_vc_msg_ready_r6),
+      .lan_all_down(lan_all_down)
+  );
+
+  // Stream ports, held idle
   assign s_axis_tready = 1'b0;
   assign m_axis_tvalid = 1'b0;
   assign m_axis_tdata = '0;
   assign m_axis_tkeep = '0;
   assign m_axis_tlast = 1'b0;
   assign m_axis_tuser = '0;
-  assign msg_in_ready = 1'b0;
-  assign msg_out_valid = 1'b0;
-  assign msg_out_data = '0;
   assign prt_vc_strm_valid_t1 = 1'b0;
   assign prt_vc_strm_rec_t1 = '0;
-  assign prt_vc_msg_valid_t1 = 1'b0;
-  assign prt_vc_msg_rec_t1 = '0;
   assign prt_vc_strm_ready_r6 = 1'b0;
-  assign prt_vc_msg_ready_r6 = 1'b0;
 
-  // Inputs of the idle stream and message channels
-  /* verilator lint_off UNUSEDSIGNAL */  // these ports have no front end yet
+  // Inputs of the idle stream channel
+  /* verilator lint_off UNUSEDSIGNAL */  // the stream ports have no front end yet
   logic unused_inputs;
   assign unused_inputs = ^{s_axis_tvalid, s_axis_tdata,
-      s_axis_tkeep, s_axis_tlast, s_axis_tuser, m_axis_tready, msg_in_valid, msg_in_data,
-      msg_out_ready, apb_pprot, vc_prt_strm_ready_t1, vc_prt_msg_ready_t1, vc_prt_strm_valid_r6, vc_prt_strm_rec_r6, vc_prt_msg_valid_r6, vc_prt_msg_rec_r6,
+      s_axis_tkeep, s_axis_tlast, s_axis_tuser, m_axis_tready,
+      apb_pprot, vc_prt_strm_ready_t1, vc_prt_strm_valid_r6, vc_prt_strm_rec_r6,
       lan_all_fec_mode, fmt_csr_evt};
   /* verilator lint_on UNUSEDSIGNAL */
 

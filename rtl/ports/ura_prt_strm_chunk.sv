@@ -1,0 +1,269 @@
+// Stream chunker: compacted bytes in, chunk records out.
+// We keep the byte stream (timestamps included) in a 128-byte ring and track
+// at most two packets in it, the one being cut (A) and the one behind it (B).
+// Each cycle the chunk kind is picked from byte counts alone, so the ring data
+// only passes a rotator on its way into the record. A packet tail is joined
+// to the head of B whenever B has arrived, to keep every slot full.
+module ura_prt_strm_chunk
+  import ura_pkg::*;
+  import ura_prt_strm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input ura_fec_e fec_mode,
+    input logic seg_valid,
+    input strm_seg_t seg,
+    output logic seg_ready,
+    output logic rec_valid,
+    output ura_strm_rec_t rec,
+    input logic rec_ready,
+    output logic busy
+);
+
+  localparam int unsigned BUF = STRM_BUF_BYTES;
+  localparam int unsigned FILL = STRM_FILL_BITS;
+
+  typedef struct packed {
+    logic            valid;
+    logic            start;
+    logic            done;
+    logic [FILL-1:0] len;
+  } packet_t;
+
+  logic [7:0] ring_q[BUF];
+  logic [STRM_PTR_BITS-1:0] wr_ptr_q;
+  logic [STRM_PTR_BITS-1:0] rd_ptr_q;
+  logic [FILL-1:0] fill_q;
+  packet_t pkt_a_q;
+  packet_t pkt_b_q;
+
+  // Chunk sizes for the mode
+  logic [FILL-1:0] first_bytes;
+  logic [FILL-1:0] mid_bytes;
+  logic [FILL-1:0] last_bytes;
+  logic [FILL-1:0] ctrl_bytes;
+  logic [FILL-1:0] join_limit;
+
+  assign first_bytes = FILL'(strm_first_bytes(fec_mode));
+  assign mid_bytes   = FILL'(strm_mid_bytes(fec_mode));
+  assign last_bytes  = FILL'(strm_last_bytes(fec_mode));
+  assign ctrl_bytes  = FILL'(strm_ctrl_bytes(fec_mode));
+  assign join_limit  = ctrl_bytes - FILL'(STRM_STAMP_BYTES);
+
+  // Chunk decision
+  strm_chunk_e kind;
+  logic [FILL-1:0] take;
+  logic [FILL-1:0] join_room;
+  logic [FILL-1:0] join_avail;
+  logic join_done;
+
+  always_comb begin
+    kind = STRM_CHUNK_NONE;
+    take = '0;
+    join_room = ctrl_bytes - pkt_a_q.len;
+    join_avail = pkt_b_q.done ? pkt_b_q.len : pkt_b_q.len - 1'b1;
+    join_done = 1'b0;
+
+    if (pkt_a_q.valid && pkt_a_q.start) begin
+      if (pkt_a_q.len > first_bytes) begin
+        kind = STRM_CHUNK_FIRST;
+        take = first_bytes;
+      end else if (pkt_a_q.done && pkt_a_q.len <= ctrl_bytes) begin
+        kind = STRM_CHUNK_SHORT;
+        take = pkt_a_q.len;
+      end else if (pkt_a_q.done) begin
+        kind = STRM_CHUNK_HEAD;
+        take = ctrl_bytes;
+      end
+    end else if (pkt_a_q.valid) begin
+      if (pkt_a_q.len > mid_bytes) begin
+        kind = STRM_CHUNK_MID;
+        take = mid_bytes;
+      end else if (pkt_a_q.done && pkt_a_q.len <= join_limit && pkt_b_q.valid
+          && (pkt_b_q.done || pkt_b_q.len > FILL'(STRM_STAMP_BYTES))) begin
+        // The stamp always lies whole inside the chunk that starts its packet
+        kind = STRM_CHUNK_JOIN;
+        if (join_avail <= join_room) begin
+          take = pkt_a_q.len + join_avail;
+          join_done = pkt_b_q.done;
+        end else begin
+          take = ctrl_bytes;
+        end
+      end else if (pkt_a_q.done && pkt_a_q.len <= last_bytes) begin
+        kind = STRM_CHUNK_LAST;
+        take = pkt_a_q.len;
+      end else if (pkt_a_q.done) begin
+        kind = STRM_CHUNK_BODY;
+        take = ctrl_bytes;
+      end
+    end
+  end
+
+  // Record out
+  logic emit;
+  logic [STRM_CHUNK_BYTES-1:0][7:0] chunk_bytes;
+  ura_strm_rec_t rec_d;
+
+  assign emit = rec_valid && rec_ready;
+
+  always_comb begin
+    for (int k = 0; k < STRM_CHUNK_BYTES; k++) begin
+      chunk_bytes[k] = (k < 32'(take)) ? ring_q[rd_ptr_q+STRM_PTR_BITS'(k)] : 8'h00;
+    end
+    rec_d = '0;
+    rec_d.data = chunk_bytes;
+    case (kind)
+      STRM_CHUNK_FIRST: begin
+        rec_d.sop = 1'b1;
+      end
+      STRM_CHUNK_SHORT: begin
+        rec_d.sop   = 1'b1;
+        rec_d.eop   = 1'b1;
+        rec_d.count = take[5:0];
+      end
+      STRM_CHUNK_HEAD, STRM_CHUNK_BODY: begin
+        rec_d.sop   = (kind == STRM_CHUNK_HEAD);
+        rec_d.count = take[5:0];
+      end
+      STRM_CHUNK_LAST: begin
+        rec_d.eop   = 1'b1;
+        rec_d.count = take[5:0];
+      end
+      STRM_CHUNK_JOIN: begin
+        rec_d.sop   = 1'b1;
+        rec_d.eop   = join_done;
+        rec_d.split = pkt_a_q.len[5:0];
+        rec_d.count = take[5:0];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Packets after the chunk leaves
+  packet_t pkt_a_left;
+  packet_t pkt_b_left;
+
+  always_comb begin
+    pkt_a_left = pkt_a_q;
+    pkt_b_left = pkt_b_q;
+    if (emit) begin
+      case (kind)
+        STRM_CHUNK_FIRST, STRM_CHUNK_MID, STRM_CHUNK_HEAD, STRM_CHUNK_BODY: begin
+          pkt_a_left.len   = pkt_a_q.len - take;
+          pkt_a_left.start = 1'b0;
+        end
+        STRM_CHUNK_LAST, STRM_CHUNK_SHORT: begin
+          pkt_a_left = pkt_b_q;
+          pkt_b_left = '0;
+        end
+        STRM_CHUNK_JOIN: begin
+          pkt_a_left = pkt_b_q;
+          pkt_a_left.len = pkt_a_q.len + pkt_b_q.len - take;
+          pkt_a_left.start = 1'b0;
+          pkt_a_left.valid = !join_done;
+          pkt_b_left = '0;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Segment in: a new packet takes the first free slot, any other beat
+  // extends the open packet at the tail
+  logic seg_fits;
+  logic seg_to_a;
+  logic seg_to_b;
+  logic take_seg;
+  packet_t pkt_a_d;
+  packet_t pkt_b_d;
+
+  always_comb begin
+    seg_fits = (fill_q - (emit ? take : '0) + FILL'(seg.count)) <= FILL'(BUF);
+    if (seg.first) begin
+      seg_to_a = !pkt_a_left.valid;
+      seg_to_b = pkt_a_left.valid && !pkt_b_left.valid;
+    end else begin
+      seg_to_a = pkt_a_left.valid && !pkt_b_left.valid;
+      seg_to_b = pkt_b_left.valid;
+    end
+    seg_ready = seg_fits && (seg_to_a || seg_to_b) && !flush;
+    take_seg  = seg_valid && seg_ready;
+
+    pkt_a_d   = pkt_a_left;
+    pkt_b_d   = pkt_b_left;
+    if (take_seg && seg_to_a) begin
+      pkt_a_d.valid = 1'b1;
+      pkt_a_d.start = seg.first ? 1'b1 : pkt_a_left.start;
+      pkt_a_d.len   = (seg.first ? '0 : pkt_a_left.len) + FILL'(seg.count);
+      pkt_a_d.done  = seg.last;
+    end
+    if (take_seg && seg_to_b) begin
+      pkt_b_d.valid = 1'b1;
+      pkt_b_d.start = 1'b1;
+      pkt_b_d.len   = (seg.first ? '0 : pkt_b_left.len) + FILL'(seg.count);
+      pkt_b_d.done  = seg.last;
+    end
+  end
+
+  // Ring state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      fill_q   <= '0;
+      pkt_a_q  <= '0;
+      pkt_b_q  <= '0;
+    end else if (flush) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      fill_q   <= '0;
+      pkt_a_q  <= '0;
+      pkt_b_q  <= '0;
+    end else begin
+      if (take_seg) begin
+        wr_ptr_q <= wr_ptr_q + STRM_PTR_BITS'(seg.count);
+      end
+      if (emit) begin
+        rd_ptr_q <= rd_ptr_q + take[STRM_PTR_BITS-1:0];
+      end
+      if (take_seg || emit) begin
+        fill_q  <= fill_q - (emit ? take : '0) + (take_seg ? FILL'(seg.count) : '0);
+        pkt_a_q <= pkt_a_d;
+        pkt_b_q <= pkt_b_d;
+      end
+    end
+  end
+
+  // Ring write through a rotator
+  logic [7:0] write_byte[BUF];
+  logic write_enable[BUF];
+
+  always_comb begin
+    logic [7:0] wide[BUF];
+    logic mask[BUF];
+    for (int k = 0; k < BUF; k++) begin
+      wide[k] = (k < STRM_SEG_BYTES) ? seg.data[8*(k%STRM_SEG_BYTES)+:8] : 8'h00;
+      mask[k] = (k < 32'(seg.count));
+    end
+    for (int j = 0; j < BUF; j++) begin
+      write_byte[j]   = wide[STRM_PTR_BITS'(j)-wr_ptr_q];
+      write_enable[j] = take_seg && mask[STRM_PTR_BITS'(j)-wr_ptr_q];
+    end
+  end
+
+  for (genvar j = 0; j < BUF; j++) begin : g_ring
+    always_ff @(posedge clk) begin
+      if (write_enable[j]) begin
+        ring_q[j] <= write_byte[j];
+      end
+    end
+  end
+
+  assign rec_valid = (kind != STRM_CHUNK_NONE) && !flush;
+  assign rec = rec_d;
+  assign busy = pkt_a_q.valid;
+
+endmodule
