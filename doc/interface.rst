@@ -33,7 +33,7 @@ Ports
      - active-low asynchronous reset, released synchronously to ``clk`` by the integrator
    * - ``apb_paddr``, ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
      - in
-     - 12, 1, 1, 1, 32, 4, 1
+     - 12, 1, 1, 1, 32, 4, 3
      - APB4 requester side of the register port; ``apb_pstrb`` and ``apb_pprot`` are ignored
    * - ``apb_pready``, ``apb_prdata``, ``apb_pslverr``
      - out
@@ -196,9 +196,13 @@ The credit block is 7 bytes at payload bytes 0 to 6. Byte ``c`` is the count,
 mod 256, of records the sender has freed from its receive queue of channel
 ``c`` (channels in the order AR, AW, W, R, B, STRM, MSG) since the last fresh
 start. It is written when the flit is sent, replays included. Every NULL and NAK
-flit carries one. A DATA_CREDIT flit carries one when a freed count has grown by
-a quarter of its queue depth since the last block sent, or after
-``CREDIT_INTERVAL`` DATA flits without one.
+flit carries one. Under load, a DATA flit becomes a DATA_CREDIT flit when a
+freed count has grown by a quarter of its queue depth since the last block
+sent, or when ``CREDIT_INTERVAL`` DATA flits have been sent without one. The
+formatter decides this when it opens a flit, up to two flits ahead of the one
+being sent, and moves the block one flit later when a straddling slot would not
+fit beside it, so at most ``CREDIT_INTERVAL + 3`` DATA flits are sent in a row
+without a credit block.
 
 Slots
 -----
@@ -370,7 +374,8 @@ gives:
   unsigned ``LEN_WIDTH``-bit value found at slot bit ``LEN_OFFSET``;
 * up to eight fields, each with ``EN``, ``OFFSET`` (slot bit 0 to 511) and
   ``WIDTH_M1`` (width 1 to 64, less one). Field ``k`` is placed, zero-extended,
-  in lane ``k`` of the record image;
+  in lane ``k`` of the record image. Field bits beyond the end of the slot
+  read as zero;
 * ``NEXT_STATE``, the state after this slot.
 
 The default table is the layouts above at state 0, with ``NEXT_STATE`` 0. For

@@ -1,0 +1,1355 @@
+// Two adapters back to back through the lane channel
+`timescale 1ps / 1ps
+
+module tb_top;
+  import ura_pkg::*;
+  import ura_tb_pkg::*;
+
+  localparam time CLOCK_PERIOD = 15625ps;
+  localparam int BRINGUP_TIMEOUT = 200_000;
+  localparam int DRAIN_TIMEOUT = 400_000;
+
+  logic clk;
+
+  // Adapter ports
+  logic rst_n_a;
+  logic rst_n_b;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] s_axi_awid_a;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] s_axi_awid_b;
+  logic [ura_pkg::URA_AXI_ADDR_BITS-1:0] s_axi_awaddr_a;
+  logic [ura_pkg::URA_AXI_ADDR_BITS-1:0] s_axi_awaddr_b;
+  logic [7:0] s_axi_awlen_a;
+  logic [7:0] s_axi_awlen_b;
+  logic [2:0] s_axi_awsize_a;
+  logic [2:0] s_axi_awsize_b;
+  logic [1:0] s_axi_awburst_a;
+  logic [1:0] s_axi_awburst_b;
+  logic s_axi_awlock_a;
+  logic s_axi_awlock_b;
+  logic [3:0] s_axi_awcache_a;
+  logic [3:0] s_axi_awcache_b;
+  logic [2:0] s_axi_awprot_a;
+  logic [2:0] s_axi_awprot_b;
+  logic [3:0] s_axi_awqos_a;
+  logic [3:0] s_axi_awqos_b;
+  logic [3:0] s_axi_awregion_a;
+  logic [3:0] s_axi_awregion_b;
+  logic s_axi_awvalid_a;
+  logic s_axi_awvalid_b;
+  logic s_axi_awready_a;
+  logic s_axi_awready_b;
+  logic [ura_pkg::URA_AXI_DATA_BITS-1:0] s_axi_wdata_a;
+  logic [ura_pkg::URA_AXI_DATA_BITS-1:0] s_axi_wdata_b;
+  logic [ura_pkg::URA_AXI_STRB_BITS-1:0] s_axi_wstrb_a;
+  logic [ura_pkg::URA_AXI_STRB_BITS-1:0] s_axi_wstrb_b;
+  logic s_axi_wlast_a;
+  logic s_axi_wlast_b;
+  logic s_axi_wvalid_a;
+  logic s_axi_wvalid_b;
+  logic s_axi_wready_a;
+  logic s_axi_wready_b;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] s_axi_bid_a;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] s_axi_bid_b;
+  logic [1:0] s_axi_bresp_a;
+  logic [1:0] s_axi_bresp_b;
+  logic s_axi_bvalid_a;
+  logic s_axi_bvalid_b;
+  logic s_axi_bready_a;
+  logic s_axi_bready_b;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] s_axi_arid_a;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] s_axi_arid_b;
+  logic [ura_pkg::URA_AXI_ADDR_BITS-1:0] s_axi_araddr_a;
+  logic [ura_pkg::URA_AXI_ADDR_BITS-1:0] s_axi_araddr_b;
+  logic [7:0] s_axi_arlen_a;
+  logic [7:0] s_axi_arlen_b;
+  logic [2:0] s_axi_arsize_a;
+  logic [2:0] s_axi_arsize_b;
+  logic [1:0] s_axi_arburst_a;
+  logic [1:0] s_axi_arburst_b;
+  logic s_axi_arlock_a;
+  logic s_axi_arlock_b;
+  logic [3:0] s_axi_arcache_a;
+  logic [3:0] s_axi_arcache_b;
+  logic [2:0] s_axi_arprot_a;
+  logic [2:0] s_axi_arprot_b;
+  logic [3:0] s_axi_arqos_a;
+  logic [3:0] s_axi_arqos_b;
+  logic [3:0] s_axi_arregion_a;
+  logic [3:0] s_axi_arregion_b;
+  logic s_axi_arvalid_a;
+  logic s_axi_arvalid_b;
+  logic s_axi_arready_a;
+  logic s_axi_arready_b;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] s_axi_rid_a;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] s_axi_rid_b;
+  logic [ura_pkg::URA_AXI_DATA_BITS-1:0] s_axi_rdata_a;
+  logic [ura_pkg::URA_AXI_DATA_BITS-1:0] s_axi_rdata_b;
+  logic [1:0] s_axi_rresp_a;
+  logic [1:0] s_axi_rresp_b;
+  logic s_axi_rlast_a;
+  logic s_axi_rlast_b;
+  logic s_axi_rvalid_a;
+  logic s_axi_rvalid_b;
+  logic s_axi_rready_a;
+  logic s_axi_rready_b;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] m_axi_awid_a;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] m_axi_awid_b;
+  logic [ura_pkg::URA_AXI_ADDR_BITS-1:0] m_axi_awaddr_a;
+  logic [ura_pkg::URA_AXI_ADDR_BITS-1:0] m_axi_awaddr_b;
+  logic [7:0] m_axi_awlen_a;
+  logic [7:0] m_axi_awlen_b;
+  logic [2:0] m_axi_awsize_a;
+  logic [2:0] m_axi_awsize_b;
+  logic [1:0] m_axi_awburst_a;
+  logic [1:0] m_axi_awburst_b;
+  logic m_axi_awlock_a;
+  logic m_axi_awlock_b;
+  logic [3:0] m_axi_awcache_a;
+  logic [3:0] m_axi_awcache_b;
+  logic [2:0] m_axi_awprot_a;
+  logic [2:0] m_axi_awprot_b;
+  logic [3:0] m_axi_awqos_a;
+  logic [3:0] m_axi_awqos_b;
+  logic [3:0] m_axi_awregion_a;
+  logic [3:0] m_axi_awregion_b;
+  logic m_axi_awvalid_a;
+  logic m_axi_awvalid_b;
+  logic m_axi_awready_a;
+  logic m_axi_awready_b;
+  logic [ura_pkg::URA_AXI_DATA_BITS-1:0] m_axi_wdata_a;
+  logic [ura_pkg::URA_AXI_DATA_BITS-1:0] m_axi_wdata_b;
+  logic [ura_pkg::URA_AXI_STRB_BITS-1:0] m_axi_wstrb_a;
+  logic [ura_pkg::URA_AXI_STRB_BITS-1:0] m_axi_wstrb_b;
+  logic m_axi_wlast_a;
+  logic m_axi_wlast_b;
+  logic m_axi_wvalid_a;
+  logic m_axi_wvalid_b;
+  logic m_axi_wready_a;
+  logic m_axi_wready_b;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] m_axi_bid_a;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] m_axi_bid_b;
+  logic [1:0] m_axi_bresp_a;
+  logic [1:0] m_axi_bresp_b;
+  logic m_axi_bvalid_a;
+  logic m_axi_bvalid_b;
+  logic m_axi_bready_a;
+  logic m_axi_bready_b;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] m_axi_arid_a;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] m_axi_arid_b;
+  logic [ura_pkg::URA_AXI_ADDR_BITS-1:0] m_axi_araddr_a;
+  logic [ura_pkg::URA_AXI_ADDR_BITS-1:0] m_axi_araddr_b;
+  logic [7:0] m_axi_arlen_a;
+  logic [7:0] m_axi_arlen_b;
+  logic [2:0] m_axi_arsize_a;
+  logic [2:0] m_axi_arsize_b;
+  logic [1:0] m_axi_arburst_a;
+  logic [1:0] m_axi_arburst_b;
+  logic m_axi_arlock_a;
+  logic m_axi_arlock_b;
+  logic [3:0] m_axi_arcache_a;
+  logic [3:0] m_axi_arcache_b;
+  logic [2:0] m_axi_arprot_a;
+  logic [2:0] m_axi_arprot_b;
+  logic [3:0] m_axi_arqos_a;
+  logic [3:0] m_axi_arqos_b;
+  logic [3:0] m_axi_arregion_a;
+  logic [3:0] m_axi_arregion_b;
+  logic m_axi_arvalid_a;
+  logic m_axi_arvalid_b;
+  logic m_axi_arready_a;
+  logic m_axi_arready_b;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] m_axi_rid_a;
+  logic [ura_pkg::URA_AXI_ID_BITS-1:0] m_axi_rid_b;
+  logic [ura_pkg::URA_AXI_DATA_BITS-1:0] m_axi_rdata_a;
+  logic [ura_pkg::URA_AXI_DATA_BITS-1:0] m_axi_rdata_b;
+  logic [1:0] m_axi_rresp_a;
+  logic [1:0] m_axi_rresp_b;
+  logic m_axi_rlast_a;
+  logic m_axi_rlast_b;
+  logic m_axi_rvalid_a;
+  logic m_axi_rvalid_b;
+  logic m_axi_rready_a;
+  logic m_axi_rready_b;
+  logic s_axis_tvalid_a;
+  logic s_axis_tvalid_b;
+  logic s_axis_tready_a;
+  logic s_axis_tready_b;
+  logic [ura_pkg::URA_STRM_DATA_BITS-1:0] s_axis_tdata_a;
+  logic [ura_pkg::URA_STRM_DATA_BITS-1:0] s_axis_tdata_b;
+  logic [ura_pkg::URA_STRM_KEEP_BITS-1:0] s_axis_tkeep_a;
+  logic [ura_pkg::URA_STRM_KEEP_BITS-1:0] s_axis_tkeep_b;
+  logic s_axis_tlast_a;
+  logic s_axis_tlast_b;
+  logic [ura_pkg::URA_STRM_USER_BITS-1:0] s_axis_tuser_a;
+  logic [ura_pkg::URA_STRM_USER_BITS-1:0] s_axis_tuser_b;
+  logic m_axis_tvalid_a;
+  logic m_axis_tvalid_b;
+  logic m_axis_tready_a;
+  logic m_axis_tready_b;
+  logic [ura_pkg::URA_STRM_DATA_BITS-1:0] m_axis_tdata_a;
+  logic [ura_pkg::URA_STRM_DATA_BITS-1:0] m_axis_tdata_b;
+  logic [ura_pkg::URA_STRM_KEEP_BITS-1:0] m_axis_tkeep_a;
+  logic [ura_pkg::URA_STRM_KEEP_BITS-1:0] m_axis_tkeep_b;
+  logic m_axis_tlast_a;
+  logic m_axis_tlast_b;
+  logic [ura_pkg::URA_STRM_USER_BITS-1:0] m_axis_tuser_a;
+  logic [ura_pkg::URA_STRM_USER_BITS-1:0] m_axis_tuser_b;
+  logic msg_in_valid_a;
+  logic msg_in_valid_b;
+  logic msg_in_ready_a;
+  logic msg_in_ready_b;
+  logic [ura_pkg::URA_MSG_BITS-1:0] msg_in_data_a;
+  logic [ura_pkg::URA_MSG_BITS-1:0] msg_in_data_b;
+  logic msg_out_valid_a;
+  logic msg_out_valid_b;
+  logic msg_out_ready_a;
+  logic msg_out_ready_b;
+  logic [ura_pkg::URA_MSG_BITS-1:0] msg_out_data_a;
+  logic [ura_pkg::URA_MSG_BITS-1:0] msg_out_data_b;
+  logic [ura_pkg::URA_APB_ADDR_BITS-1:0] apb_paddr_a;
+  logic [ura_pkg::URA_APB_ADDR_BITS-1:0] apb_paddr_b;
+  logic apb_psel_a;
+  logic apb_psel_b;
+  logic apb_penable_a;
+  logic apb_penable_b;
+  logic apb_pwrite_a;
+  logic apb_pwrite_b;
+  logic [ura_pkg::URA_APB_DATA_BITS-1:0] apb_pwdata_a;
+  logic [ura_pkg::URA_APB_DATA_BITS-1:0] apb_pwdata_b;
+  logic [3:0] apb_pstrb_a;
+  logic [3:0] apb_pstrb_b;
+  logic [2:0] apb_pprot_a;
+  logic [2:0] apb_pprot_b;
+  logic apb_pready_a;
+  logic apb_pready_b;
+  logic [ura_pkg::URA_APB_DATA_BITS-1:0] apb_prdata_a;
+  logic [ura_pkg::URA_APB_DATA_BITS-1:0] apb_prdata_b;
+  logic apb_pslverr_a;
+  logic apb_pslverr_b;
+  logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] phy_tx_data_a;
+  logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] phy_tx_data_b;
+  logic phy_tx_ready_a;
+  logic phy_tx_ready_b;
+  logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] phy_rx_data_a;
+  logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] phy_rx_data_b;
+  logic [URA_NUM_PHY_LANES-1:0] phy_rx_valid_a;
+  logic [URA_NUM_PHY_LANES-1:0] phy_rx_valid_b;
+  logic irq_a;
+  logic irq_b;
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  longint unsigned watchdog_limit = 2_000_000;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      tb_fail($sformatf("watchdog expired after %0d cycles", cycle));
+    end
+  end
+
+  // Adapters
+  ura_top dut_a (
+      .clk(clk),
+      .rst_n(rst_n_a),
+      .s_axi_awid(s_axi_awid_a),
+      .s_axi_awaddr(s_axi_awaddr_a),
+      .s_axi_awlen(s_axi_awlen_a),
+      .s_axi_awsize(s_axi_awsize_a),
+      .s_axi_awburst(s_axi_awburst_a),
+      .s_axi_awlock(s_axi_awlock_a),
+      .s_axi_awcache(s_axi_awcache_a),
+      .s_axi_awprot(s_axi_awprot_a),
+      .s_axi_awqos(s_axi_awqos_a),
+      .s_axi_awregion(s_axi_awregion_a),
+      .s_axi_awvalid(s_axi_awvalid_a),
+      .s_axi_awready(s_axi_awready_a),
+      .s_axi_wdata(s_axi_wdata_a),
+      .s_axi_wstrb(s_axi_wstrb_a),
+      .s_axi_wlast(s_axi_wlast_a),
+      .s_axi_wvalid(s_axi_wvalid_a),
+      .s_axi_wready(s_axi_wready_a),
+      .s_axi_bid(s_axi_bid_a),
+      .s_axi_bresp(s_axi_bresp_a),
+      .s_axi_bvalid(s_axi_bvalid_a),
+      .s_axi_bready(s_axi_bready_a),
+      .s_axi_arid(s_axi_arid_a),
+      .s_axi_araddr(s_axi_araddr_a),
+      .s_axi_arlen(s_axi_arlen_a),
+      .s_axi_arsize(s_axi_arsize_a),
+      .s_axi_arburst(s_axi_arburst_a),
+      .s_axi_arlock(s_axi_arlock_a),
+      .s_axi_arcache(s_axi_arcache_a),
+      .s_axi_arprot(s_axi_arprot_a),
+      .s_axi_arqos(s_axi_arqos_a),
+      .s_axi_arregion(s_axi_arregion_a),
+      .s_axi_arvalid(s_axi_arvalid_a),
+      .s_axi_arready(s_axi_arready_a),
+      .s_axi_rid(s_axi_rid_a),
+      .s_axi_rdata(s_axi_rdata_a),
+      .s_axi_rresp(s_axi_rresp_a),
+      .s_axi_rlast(s_axi_rlast_a),
+      .s_axi_rvalid(s_axi_rvalid_a),
+      .s_axi_rready(s_axi_rready_a),
+      .m_axi_awid(m_axi_awid_a),
+      .m_axi_awaddr(m_axi_awaddr_a),
+      .m_axi_awlen(m_axi_awlen_a),
+      .m_axi_awsize(m_axi_awsize_a),
+      .m_axi_awburst(m_axi_awburst_a),
+      .m_axi_awlock(m_axi_awlock_a),
+      .m_axi_awcache(m_axi_awcache_a),
+      .m_axi_awprot(m_axi_awprot_a),
+      .m_axi_awqos(m_axi_awqos_a),
+      .m_axi_awregion(m_axi_awregion_a),
+      .m_axi_awvalid(m_axi_awvalid_a),
+      .m_axi_awready(m_axi_awready_a),
+      .m_axi_wdata(m_axi_wdata_a),
+      .m_axi_wstrb(m_axi_wstrb_a),
+      .m_axi_wlast(m_axi_wlast_a),
+      .m_axi_wvalid(m_axi_wvalid_a),
+      .m_axi_wready(m_axi_wready_a),
+      .m_axi_bid(m_axi_bid_a),
+      .m_axi_bresp(m_axi_bresp_a),
+      .m_axi_bvalid(m_axi_bvalid_a),
+      .m_axi_bready(m_axi_bready_a),
+      .m_axi_arid(m_axi_arid_a),
+      .m_axi_araddr(m_axi_araddr_a),
+      .m_axi_arlen(m_axi_arlen_a),
+      .m_axi_arsize(m_axi_arsize_a),
+      .m_axi_arburst(m_axi_arburst_a),
+      .m_axi_arlock(m_axi_arlock_a),
+      .m_axi_arcache(m_axi_arcache_a),
+      .m_axi_arprot(m_axi_arprot_a),
+      .m_axi_arqos(m_axi_arqos_a),
+      .m_axi_arregion(m_axi_arregion_a),
+      .m_axi_arvalid(m_axi_arvalid_a),
+      .m_axi_arready(m_axi_arready_a),
+      .m_axi_rid(m_axi_rid_a),
+      .m_axi_rdata(m_axi_rdata_a),
+      .m_axi_rresp(m_axi_rresp_a),
+      .m_axi_rlast(m_axi_rlast_a),
+      .m_axi_rvalid(m_axi_rvalid_a),
+      .m_axi_rready(m_axi_rready_a),
+      .s_axis_tvalid(s_axis_tvalid_a),
+      .s_axis_tready(s_axis_tready_a),
+      .s_axis_tdata(s_axis_tdata_a),
+      .s_axis_tkeep(s_axis_tkeep_a),
+      .s_axis_tlast(s_axis_tlast_a),
+      .s_axis_tuser(s_axis_tuser_a),
+      .m_axis_tvalid(m_axis_tvalid_a),
+      .m_axis_tready(m_axis_tready_a),
+      .m_axis_tdata(m_axis_tdata_a),
+      .m_axis_tkeep(m_axis_tkeep_a),
+      .m_axis_tlast(m_axis_tlast_a),
+      .m_axis_tuser(m_axis_tuser_a),
+      .msg_in_valid(msg_in_valid_a),
+      .msg_in_ready(msg_in_ready_a),
+      .msg_in_data(msg_in_data_a),
+      .msg_out_valid(msg_out_valid_a),
+      .msg_out_ready(msg_out_ready_a),
+      .msg_out_data(msg_out_data_a),
+      .apb_paddr(apb_paddr_a),
+      .apb_psel(apb_psel_a),
+      .apb_penable(apb_penable_a),
+      .apb_pwrite(apb_pwrite_a),
+      .apb_pwdata(apb_pwdata_a),
+      .apb_pstrb(apb_pstrb_a),
+      .apb_pprot(apb_pprot_a),
+      .apb_pready(apb_pready_a),
+      .apb_prdata(apb_prdata_a),
+      .apb_pslverr(apb_pslverr_a),
+      .phy_tx_data(phy_tx_data_a),
+      .phy_tx_ready(phy_tx_ready_a),
+      .phy_rx_data(phy_rx_data_a),
+      .phy_rx_valid(phy_rx_valid_a),
+      .irq(irq_a)
+  );
+
+  ura_top dut_b (
+      .clk(clk),
+      .rst_n(rst_n_b),
+      .s_axi_awid(s_axi_awid_b),
+      .s_axi_awaddr(s_axi_awaddr_b),
+      .s_axi_awlen(s_axi_awlen_b),
+      .s_axi_awsize(s_axi_awsize_b),
+      .s_axi_awburst(s_axi_awburst_b),
+      .s_axi_awlock(s_axi_awlock_b),
+      .s_axi_awcache(s_axi_awcache_b),
+      .s_axi_awprot(s_axi_awprot_b),
+      .s_axi_awqos(s_axi_awqos_b),
+      .s_axi_awregion(s_axi_awregion_b),
+      .s_axi_awvalid(s_axi_awvalid_b),
+      .s_axi_awready(s_axi_awready_b),
+      .s_axi_wdata(s_axi_wdata_b),
+      .s_axi_wstrb(s_axi_wstrb_b),
+      .s_axi_wlast(s_axi_wlast_b),
+      .s_axi_wvalid(s_axi_wvalid_b),
+      .s_axi_wready(s_axi_wready_b),
+      .s_axi_bid(s_axi_bid_b),
+      .s_axi_bresp(s_axi_bresp_b),
+      .s_axi_bvalid(s_axi_bvalid_b),
+      .s_axi_bready(s_axi_bready_b),
+      .s_axi_arid(s_axi_arid_b),
+      .s_axi_araddr(s_axi_araddr_b),
+      .s_axi_arlen(s_axi_arlen_b),
+      .s_axi_arsize(s_axi_arsize_b),
+      .s_axi_arburst(s_axi_arburst_b),
+      .s_axi_arlock(s_axi_arlock_b),
+      .s_axi_arcache(s_axi_arcache_b),
+      .s_axi_arprot(s_axi_arprot_b),
+      .s_axi_arqos(s_axi_arqos_b),
+      .s_axi_arregion(s_axi_arregion_b),
+      .s_axi_arvalid(s_axi_arvalid_b),
+      .s_axi_arready(s_axi_arready_b),
+      .s_axi_rid(s_axi_rid_b),
+      .s_axi_rdata(s_axi_rdata_b),
+      .s_axi_rresp(s_axi_rresp_b),
+      .s_axi_rlast(s_axi_rlast_b),
+      .s_axi_rvalid(s_axi_rvalid_b),
+      .s_axi_rready(s_axi_rready_b),
+      .m_axi_awid(m_axi_awid_b),
+      .m_axi_awaddr(m_axi_awaddr_b),
+      .m_axi_awlen(m_axi_awlen_b),
+      .m_axi_awsize(m_axi_awsize_b),
+      .m_axi_awburst(m_axi_awburst_b),
+      .m_axi_awlock(m_axi_awlock_b),
+      .m_axi_awcache(m_axi_awcache_b),
+      .m_axi_awprot(m_axi_awprot_b),
+      .m_axi_awqos(m_axi_awqos_b),
+      .m_axi_awregion(m_axi_awregion_b),
+      .m_axi_awvalid(m_axi_awvalid_b),
+      .m_axi_awready(m_axi_awready_b),
+      .m_axi_wdata(m_axi_wdata_b),
+      .m_axi_wstrb(m_axi_wstrb_b),
+      .m_axi_wlast(m_axi_wlast_b),
+      .m_axi_wvalid(m_axi_wvalid_b),
+      .m_axi_wready(m_axi_wready_b),
+      .m_axi_bid(m_axi_bid_b),
+      .m_axi_bresp(m_axi_bresp_b),
+      .m_axi_bvalid(m_axi_bvalid_b),
+      .m_axi_bready(m_axi_bready_b),
+      .m_axi_arid(m_axi_arid_b),
+      .m_axi_araddr(m_axi_araddr_b),
+      .m_axi_arlen(m_axi_arlen_b),
+      .m_axi_arsize(m_axi_arsize_b),
+      .m_axi_arburst(m_axi_arburst_b),
+      .m_axi_arlock(m_axi_arlock_b),
+      .m_axi_arcache(m_axi_arcache_b),
+      .m_axi_arprot(m_axi_arprot_b),
+      .m_axi_arqos(m_axi_arqos_b),
+      .m_axi_arregion(m_axi_arregion_b),
+      .m_axi_arvalid(m_axi_arvalid_b),
+      .m_axi_arready(m_axi_arready_b),
+      .m_axi_rid(m_axi_rid_b),
+      .m_axi_rdata(m_axi_rdata_b),
+      .m_axi_rresp(m_axi_rresp_b),
+      .m_axi_rlast(m_axi_rlast_b),
+      .m_axi_rvalid(m_axi_rvalid_b),
+      .m_axi_rready(m_axi_rready_b),
+      .s_axis_tvalid(s_axis_tvalid_b),
+      .s_axis_tready(s_axis_tready_b),
+      .s_axis_tdata(s_axis_tdata_b),
+      .s_axis_tkeep(s_axis_tkeep_b),
+      .s_axis_tlast(s_axis_tlast_b),
+      .s_axis_tuser(s_axis_tuser_b),
+      .m_axis_tvalid(m_axis_tvalid_b),
+      .m_axis_tready(m_axis_tready_b),
+      .m_axis_tdata(m_axis_tdata_b),
+      .m_axis_tkeep(m_axis_tkeep_b),
+      .m_axis_tlast(m_axis_tlast_b),
+      .m_axis_tuser(m_axis_tuser_b),
+      .msg_in_valid(msg_in_valid_b),
+      .msg_in_ready(msg_in_ready_b),
+      .msg_in_data(msg_in_data_b),
+      .msg_out_valid(msg_out_valid_b),
+      .msg_out_ready(msg_out_ready_b),
+      .msg_out_data(msg_out_data_b),
+      .apb_paddr(apb_paddr_b),
+      .apb_psel(apb_psel_b),
+      .apb_penable(apb_penable_b),
+      .apb_pwrite(apb_pwrite_b),
+      .apb_pwdata(apb_pwdata_b),
+      .apb_pstrb(apb_pstrb_b),
+      .apb_pprot(apb_pprot_b),
+      .apb_pready(apb_pready_b),
+      .apb_prdata(apb_prdata_b),
+      .apb_pslverr(apb_pslverr_b),
+      .phy_tx_data(phy_tx_data_b),
+      .phy_tx_ready(phy_tx_ready_b),
+      .phy_rx_data(phy_rx_data_b),
+      .phy_rx_valid(phy_rx_valid_b),
+      .irq(irq_b)
+  );
+
+  // Lanes, A to B and B to A
+  ura_tb_channel channel_ab (
+      .clk(clk),
+      .tx_data(phy_tx_data_a),
+      .tx_ready(phy_tx_ready_a),
+      .rx_data(phy_rx_data_b),
+      .rx_valid(phy_rx_valid_b)
+  );
+
+  ura_tb_channel channel_ba (
+      .clk(clk),
+      .tx_data(phy_tx_data_b),
+      .tx_ready(phy_tx_ready_b),
+      .rx_data(phy_rx_data_a),
+      .rx_valid(phy_rx_valid_a)
+  );
+
+  ura_tb_phy_mon #(
+      .DIR(0)
+  ) monitor_ab (
+      .clk(clk),
+      .tx_data(phy_tx_data_a),
+      .tx_ready(phy_tx_ready_a)
+  );
+
+  ura_tb_phy_mon #(
+      .DIR(1)
+  ) monitor_ba (
+      .clk(clk),
+      .tx_data(phy_tx_data_b),
+      .tx_ready(phy_tx_ready_b)
+  );
+
+  // AXI hosts and memories
+  ura_tb_axi_host #(
+      .SIDE(0)
+  ) host_a (
+      .clk(clk),
+      .rst_n(rst_n_a),
+      .awid(s_axi_awid_a),
+      .awaddr(s_axi_awaddr_a),
+      .awlen(s_axi_awlen_a),
+      .awsize(s_axi_awsize_a),
+      .awburst(s_axi_awburst_a),
+      .awlock(s_axi_awlock_a),
+      .awcache(s_axi_awcache_a),
+      .awprot(s_axi_awprot_a),
+      .awqos(s_axi_awqos_a),
+      .awregion(s_axi_awregion_a),
+      .awvalid(s_axi_awvalid_a),
+      .awready(s_axi_awready_a),
+      .wdata(s_axi_wdata_a),
+      .wstrb(s_axi_wstrb_a),
+      .wlast(s_axi_wlast_a),
+      .wvalid(s_axi_wvalid_a),
+      .wready(s_axi_wready_a),
+      .bid(s_axi_bid_a),
+      .bresp(s_axi_bresp_a),
+      .bvalid(s_axi_bvalid_a),
+      .bready(s_axi_bready_a),
+      .arid(s_axi_arid_a),
+      .araddr(s_axi_araddr_a),
+      .arlen(s_axi_arlen_a),
+      .arsize(s_axi_arsize_a),
+      .arburst(s_axi_arburst_a),
+      .arlock(s_axi_arlock_a),
+      .arcache(s_axi_arcache_a),
+      .arprot(s_axi_arprot_a),
+      .arqos(s_axi_arqos_a),
+      .arregion(s_axi_arregion_a),
+      .arvalid(s_axi_arvalid_a),
+      .arready(s_axi_arready_a),
+      .rid(s_axi_rid_a),
+      .rdata(s_axi_rdata_a),
+      .rresp(s_axi_rresp_a),
+      .rlast(s_axi_rlast_a),
+      .rvalid(s_axi_rvalid_a),
+      .rready(s_axi_rready_a)
+  );
+
+  ura_tb_axi_host #(
+      .SIDE(1)
+  ) host_b (
+      .clk(clk),
+      .rst_n(rst_n_b),
+      .awid(s_axi_awid_b),
+      .awaddr(s_axi_awaddr_b),
+      .awlen(s_axi_awlen_b),
+      .awsize(s_axi_awsize_b),
+      .awburst(s_axi_awburst_b),
+      .awlock(s_axi_awlock_b),
+      .awcache(s_axi_awcache_b),
+      .awprot(s_axi_awprot_b),
+      .awqos(s_axi_awqos_b),
+      .awregion(s_axi_awregion_b),
+      .awvalid(s_axi_awvalid_b),
+      .awready(s_axi_awready_b),
+      .wdata(s_axi_wdata_b),
+      .wstrb(s_axi_wstrb_b),
+      .wlast(s_axi_wlast_b),
+      .wvalid(s_axi_wvalid_b),
+      .wready(s_axi_wready_b),
+      .bid(s_axi_bid_b),
+      .bresp(s_axi_bresp_b),
+      .bvalid(s_axi_bvalid_b),
+      .bready(s_axi_bready_b),
+      .arid(s_axi_arid_b),
+      .araddr(s_axi_araddr_b),
+      .arlen(s_axi_arlen_b),
+      .arsize(s_axi_arsize_b),
+      .arburst(s_axi_arburst_b),
+      .arlock(s_axi_arlock_b),
+      .arcache(s_axi_arcache_b),
+      .arprot(s_axi_arprot_b),
+      .arqos(s_axi_arqos_b),
+      .arregion(s_axi_arregion_b),
+      .arvalid(s_axi_arvalid_b),
+      .arready(s_axi_arready_b),
+      .rid(s_axi_rid_b),
+      .rdata(s_axi_rdata_b),
+      .rresp(s_axi_rresp_b),
+      .rlast(s_axi_rlast_b),
+      .rvalid(s_axi_rvalid_b),
+      .rready(s_axi_rready_b)
+  );
+
+  ura_tb_axi_mem #(
+      .SIDE(0)
+  ) memory_a (
+      .clk(clk),
+      .rst_n(rst_n_a),
+      .awid(m_axi_awid_a),
+      .awaddr(m_axi_awaddr_a),
+      .awlen(m_axi_awlen_a),
+      .awsize(m_axi_awsize_a),
+      .awburst(m_axi_awburst_a),
+      .awlock(m_axi_awlock_a),
+      .awcache(m_axi_awcache_a),
+      .awprot(m_axi_awprot_a),
+      .awqos(m_axi_awqos_a),
+      .awregion(m_axi_awregion_a),
+      .awvalid(m_axi_awvalid_a),
+      .awready(m_axi_awready_a),
+      .wdata(m_axi_wdata_a),
+      .wstrb(m_axi_wstrb_a),
+      .wlast(m_axi_wlast_a),
+      .wvalid(m_axi_wvalid_a),
+      .wready(m_axi_wready_a),
+      .bid(m_axi_bid_a),
+      .bresp(m_axi_bresp_a),
+      .bvalid(m_axi_bvalid_a),
+      .bready(m_axi_bready_a),
+      .arid(m_axi_arid_a),
+      .araddr(m_axi_araddr_a),
+      .arlen(m_axi_arlen_a),
+      .arsize(m_axi_arsize_a),
+      .arburst(m_axi_arburst_a),
+      .arlock(m_axi_arlock_a),
+      .arcache(m_axi_arcache_a),
+      .arprot(m_axi_arprot_a),
+      .arqos(m_axi_arqos_a),
+      .arregion(m_axi_arregion_a),
+      .arvalid(m_axi_arvalid_a),
+      .arready(m_axi_arready_a),
+      .rid(m_axi_rid_a),
+      .rdata(m_axi_rdata_a),
+      .rresp(m_axi_rresp_a),
+      .rlast(m_axi_rlast_a),
+      .rvalid(m_axi_rvalid_a),
+      .rready(m_axi_rready_a)
+  );
+
+  ura_tb_axi_mem #(
+      .SIDE(1)
+  ) memory_b (
+      .clk(clk),
+      .rst_n(rst_n_b),
+      .awid(m_axi_awid_b),
+      .awaddr(m_axi_awaddr_b),
+      .awlen(m_axi_awlen_b),
+      .awsize(m_axi_awsize_b),
+      .awburst(m_axi_awburst_b),
+      .awlock(m_axi_awlock_b),
+      .awcache(m_axi_awcache_b),
+      .awprot(m_axi_awprot_b),
+      .awqos(m_axi_awqos_b),
+      .awregion(m_axi_awregion_b),
+      .awvalid(m_axi_awvalid_b),
+      .awready(m_axi_awready_b),
+      .wdata(m_axi_wdata_b),
+      .wstrb(m_axi_wstrb_b),
+      .wlast(m_axi_wlast_b),
+      .wvalid(m_axi_wvalid_b),
+      .wready(m_axi_wready_b),
+      .bid(m_axi_bid_b),
+      .bresp(m_axi_bresp_b),
+      .bvalid(m_axi_bvalid_b),
+      .bready(m_axi_bready_b),
+      .arid(m_axi_arid_b),
+      .araddr(m_axi_araddr_b),
+      .arlen(m_axi_arlen_b),
+      .arsize(m_axi_arsize_b),
+      .arburst(m_axi_arburst_b),
+      .arlock(m_axi_arlock_b),
+      .arcache(m_axi_arcache_b),
+      .arprot(m_axi_arprot_b),
+      .arqos(m_axi_arqos_b),
+      .arregion(m_axi_arregion_b),
+      .arvalid(m_axi_arvalid_b),
+      .arready(m_axi_arready_b),
+      .rid(m_axi_rid_b),
+      .rdata(m_axi_rdata_b),
+      .rresp(m_axi_rresp_b),
+      .rlast(m_axi_rlast_b),
+      .rvalid(m_axi_rvalid_b),
+      .rready(m_axi_rready_b)
+  );
+
+  // Firmware
+  ura_tb_fw #(
+      .SIDE(0)
+  ) firmware_a (
+      .clk(clk),
+      .paddr(apb_paddr_a),
+      .psel(apb_psel_a),
+      .penable(apb_penable_a),
+      .pwrite(apb_pwrite_a),
+      .pwdata(apb_pwdata_a),
+      .pstrb(apb_pstrb_a),
+      .pprot(apb_pprot_a),
+      .pready(apb_pready_a),
+      .prdata(apb_prdata_a),
+      .pslverr(apb_pslverr_a)
+  );
+
+  ura_tb_fw #(
+      .SIDE(1)
+  ) firmware_b (
+      .clk(clk),
+      .paddr(apb_paddr_b),
+      .psel(apb_psel_b),
+      .penable(apb_penable_b),
+      .pwrite(apb_pwrite_b),
+      .pwdata(apb_pwdata_b),
+      .pstrb(apb_pstrb_b),
+      .pprot(apb_pprot_b),
+      .pready(apb_pready_b),
+      .prdata(apb_prdata_b),
+      .pslverr(apb_pslverr_b)
+  );
+
+  // Stream and message ports idle
+  assign s_axis_tvalid_a = 1'b0;
+  assign s_axis_tdata_a  = '0;
+  assign s_axis_tkeep_a  = '0;
+  assign s_axis_tlast_a  = 1'b0;
+  assign s_axis_tuser_a  = '0;
+  assign m_axis_tready_a = 1'b1;
+  assign msg_in_valid_a  = 1'b0;
+  assign msg_in_data_a   = '0;
+  assign msg_out_ready_a = 1'b1;
+  assign s_axis_tvalid_b = 1'b0;
+  assign s_axis_tdata_b  = '0;
+  assign s_axis_tkeep_b  = '0;
+  assign s_axis_tlast_b  = 1'b0;
+  assign s_axis_tuser_b  = '0;
+  assign m_axis_tready_b = 1'b1;
+  assign msg_in_valid_b  = 1'b0;
+  assign msg_in_data_b   = '0;
+  assign msg_out_ready_b = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n_a && (m_axis_tvalid_a || msg_out_valid_a)) begin
+      tb_fail("side A drives stream or message output with no traffic sent");
+    end
+    if (rst_n_b && (m_axis_tvalid_b || msg_out_valid_b)) begin
+      tb_fail("side B drives stream or message output with no traffic sent");
+    end
+  end
+
+  // Random read requests; a negative argument picks at random
+  function automatic ura_addr_rec_t make_read(int burst_kind, int length, int size, int id);
+    ura_addr_rec_t rec;
+    logic [63:0] page;
+    int bytes, total, start;
+    rec.attr.burst = (burst_kind < 0) ? 2'($urandom_range(0, 2)) : 2'(burst_kind);
+    rec.attr.size  = (size < 0) ? 3'($urandom_range(0, 4)) : 3'(size);
+    case (rec.attr.burst)
+      BURST_FIXED: rec.attr.len = (length < 0) ? 8'($urandom_range(0, 15)) : 8'(length);
+      BURST_WRAP: rec.attr.len = (length < 0) ? 8'((2 << $urandom_range(0, 3)) - 1) : 8'(length);
+      default: rec.attr.len = (length < 0) ? 8'($urandom_range(0, 255)) : 8'(length);
+    endcase
+    if (rec.attr.burst == BURST_INCR) begin
+      while (((int'(rec.attr.len) + 1) << rec.attr.size) > 4096) rec.attr.size--;
+    end
+    bytes = 1 << rec.attr.size;
+    total = (int'(rec.attr.len) + 1) * bytes;
+    page  = {$urandom, $urandom} & ~64'hFFF;
+    case (rec.attr.burst)
+      BURST_INCR: begin
+        start = int'($urandom_range(0, 4096 - total)) & ~(bytes - 1);
+        start += int'($urandom_range(0, bytes - 1));
+      end
+      BURST_WRAP: start = int'($urandom_range(0, 4095)) & ~(bytes - 1);
+      default: start = int'($urandom_range(0, 4095));
+    endcase
+    rec.addr = page | 64'(start);
+    rec.attr.id = (id < 0) ? 8'($urandom_range(0, 255)) : 8'(id);
+    rec.attr.lock = 1'($urandom_range(0, 1));
+    rec.attr.cache = 4'($urandom);
+    rec.attr.prot = 3'($urandom);
+    rec.attr.qos = 4'($urandom);
+    rec.attr.region = 4'($urandom);
+    return rec;
+  endfunction
+
+  function automatic void queue_read(int side, ura_addr_rec_t rec);
+    if (side == 0) host_a.queue_read(rec);
+    else host_b.queue_read(rec);
+  endfunction
+
+  function automatic void queue_random_reads(int side, int count, int max_length, int id_count);
+    ura_addr_rec_t rec;
+    for (int i = 0; i < count; i++) begin
+      rec = make_read(-1, -1, -1, int'($urandom_range(0, id_count - 1)));
+      if (rec.attr.burst == BURST_INCR && int'(rec.attr.len) > max_length) begin
+        rec =
+            make_read(int'(BURST_INCR), int'($urandom_range(0, max_length)), -1, int'(rec.attr.id));
+      end
+      queue_read(side, rec);
+    end
+  endfunction
+
+  function automatic void set_backpressure(int host_percent, int memory_percent, int delay);
+    host_a.ar_gap_percent = host_percent;
+    host_a.r_stall_percent = host_percent;
+    host_b.ar_gap_percent = host_percent;
+    host_b.r_stall_percent = host_percent;
+    memory_a.ar_stall_percent = memory_percent;
+    memory_a.r_gap_percent = memory_percent;
+    memory_a.max_delay = delay;
+    memory_b.ar_stall_percent = memory_percent;
+    memory_b.r_gap_percent = memory_percent;
+    memory_b.max_delay = delay;
+  endfunction
+
+  function automatic void set_rate(int divider);
+    channel_ab.rate_divider = divider;
+    channel_ba.rate_divider = divider;
+  endfunction
+
+  // Reset, bring-up and drain
+  task automatic reset_all();
+    rst_n_a = 1'b0;
+    rst_n_b = 1'b0;
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    rst_n_a = 1'b1;
+    rst_n_b = 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic link_up_both(ura_fec_e fec);
+    longint unsigned start;
+    fork
+      begin
+        firmware_a.check_id();
+        firmware_a.program_default_table(fec);
+        firmware_a.ura_link_up(16, 2'b11, fec);
+      end
+      begin
+        firmware_b.check_id();
+        firmware_b.program_default_table(fec);
+        firmware_b.ura_link_up(16, 2'b11, fec);
+      end
+    join
+    fork
+      firmware_a.wait_state(URA_LINK_ACTIVE, BRINGUP_TIMEOUT);
+      firmware_b.wait_state(URA_LINK_ACTIVE, BRINGUP_TIMEOUT);
+    join
+
+    // Flits are checked from the next marker on
+    for (int d = 0; d < SIDES; d++) begin
+      flit_check[d].restart();
+      flit_check[d].fec_mode = fec;
+    end
+    clear_counters();
+    monitor_ab.start();
+    monitor_ba.start();
+    start = cycle;
+    while (!(monitor_ab.locked() && monitor_ba.locked())) begin
+      if (cycle - start > 20 * DEFAULT_MARKER_INTERVAL) begin
+        tb_fail($sformatf(
+                "no marker beat on the lanes within %0d cycles of ACTIVE (A->B %0d, B->A %0d)",
+                cycle - start,
+                monitor_ab.locked(),
+                monitor_ba.locked()
+                ));
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic link_down_both();
+    monitor_ab.stop();
+    monitor_ba.stop();
+    fork
+      firmware_a.ura_link_down();
+      firmware_b.ura_link_down();
+    join
+    fork
+      firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+      firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+    join
+    model.flush_wire();
+  endtask
+
+  function automatic bit all_idle();
+    return host_a.idle() && host_b.idle() && memory_a.idle() && memory_b.idle();
+  endfunction
+
+  function automatic string link_summary();
+    string text;
+    text = "";
+    for (int d = 0; d < SIDES; d++) begin
+      text = {
+        text,
+        $sformatf(
+            "; %s->%s next DATA %0d, last E %0d, ACK %0d, NAKs %0d, replayed %0d",
+            side_name(
+                d
+            ),
+            side_name(
+                1 - d
+            ),
+            flit_check[d].next_seq,
+            flit_check[d].expect_e,
+            flit_check[d].ack_last,
+            flit_check[d].naks,
+            flit_check[d].replayed
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  task automatic drain(int timeout);
+    longint unsigned start;
+    start = cycle;
+    while (!all_idle()) begin
+      if (cycle - start > longint'(timeout)) begin
+        string state;
+        state = $sformatf(
+            "reads still outstanding after %0d cycles: host A %0d queued %0d, host B %0d queued %0d, memory A %0d, memory B %0d",
+            timeout,
+            model.host_outstanding(
+                0
+            ),
+            host_a.commands.size(),
+            model.host_outstanding(
+                1
+            ),
+            host_b.commands.size(),
+            memory_a.bursts.size(),
+            memory_b.bursts.size()
+        );
+        tb_fail({state, link_summary()});
+      end
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    for (int d = 0; d < SIDES; d++) begin
+      if (model.manager_ar[d].size() != 0) begin
+        tb_fail($sformatf(
+                "%0d ARs from host %s never reached memory %s",
+                model.manager_ar[d].size(),
+                side_name(
+                    d
+                ),
+                side_name(
+                    1 - d
+                )
+                ));
+      end
+      for (int c = 0; c < URA_NUM_CHAN; c++) begin
+        if (model.wire_slots[d][c].size() != 0) begin
+          tb_fail($sformatf(
+                  "%0d slots of channel %0d never seen on the lanes %s->%s",
+                  model.wire_slots[d][c].size(),
+                  c,
+                  side_name(
+                      d
+                  ),
+                  side_name(
+                      1 - d
+                  )
+                  ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_status();
+    logic [URA_APB_DATA_BITS-1:0] value;
+    string text;
+    for (int side = 0; side < SIDES; side++) begin
+      if (side == 0) firmware_a.apb_read(REG_IRQ_STATUS, value);
+      else firmware_b.apb_read(REG_IRQ_STATUS, value);
+      if (value[0]) tb_fail($sformatf("side %s raised IRQ_STATUS.PROTOCOL_ERROR", side_name(side)));
+      text = $sformatf("counters %s:", side_name(side));
+      for (int i = 0; i < COUNTERS; i++) begin
+        if (side == 0) firmware_a.apb_read(12'(REG_COUNTERS + 4 * i), value);
+        else firmware_b.apb_read(12'(REG_COUNTERS + 4 * i), value);
+        text = {text, $sformatf(" %s %0d", counter_name(i), value)};
+        if (counter_clean(i) && value != 0) begin
+          tb_fail($sformatf(
+                  "side %s counter %s is %0d on a clean channel",
+                  side_name(
+                      side
+                  ),
+                  counter_name(
+                      i
+                  ),
+                  value
+                  ));
+        end
+      end
+      $display("%s", text);
+    end
+  endtask
+
+  // Counters restart with every link-up, so errors before it are not held against it
+  task automatic clear_counters();
+    for (int i = 0; i < COUNTERS; i++) begin
+      fork
+        firmware_a.apb_write(12'(REG_COUNTERS + 4 * i), 32'h0);
+        firmware_b.apb_write(12'(REG_COUNTERS + 4 * i), 32'h0);
+      join
+    end
+  endtask
+
+  task automatic finish_pass();
+    check_status();
+    $display("reads completed A %0d B %0d, beats checked A %0d B %0d, flits A->B %0d B->A %0d",
+             model.reads_done[0], model.reads_done[1], model.beats_checked[0],
+             model.beats_checked[1], flit_check[0].flits, flit_check[1].flits);
+    $display("sequence state%s", link_summary());
+    $display("TEST %s SEED %0d PASSED", test_name, test_seed);
+    $finish;
+  endtask
+
+  // Tests
+  task automatic test_read_single();
+    for (int side = 0; side < SIDES; side++) begin
+      queue_read(side, make_read(int'(BURST_INCR), 0, 4, int'($urandom_range(0, 255))));
+      drain(DRAIN_TIMEOUT);
+    end
+  endtask
+
+  task automatic test_read_burst_lengths();
+    for (int length = 0; length < 256; length++) begin
+      queue_read(0, make_read(int'(BURST_INCR), length, -1, int'($urandom_range(0, 255))));
+    end
+    for (int i = 0; i < 32; i++) begin
+      queue_read(1, make_read(int'(BURST_INCR), int'($urandom_range(0, 255)), -1, -1));
+    end
+    drain(DRAIN_TIMEOUT);
+  endtask
+
+  task automatic test_read_burst_types();
+    for (int side = 0; side < SIDES; side++) begin
+      for (int size = 0; size <= 4; size++) begin
+        for (int k = 0; k < 4; k++) begin
+          queue_read(side, make_read(int'(BURST_WRAP), (2 << k) - 1, size, -1));
+          queue_read(side, make_read(int'(BURST_FIXED), int'($urandom_range(0, 15)), size, -1));
+          queue_read(side, make_read(int'(BURST_INCR), int'($urandom_range(0, 63)), size, -1));
+        end
+        queue_read(side, make_read(int'(BURST_FIXED), 15, size, -1));
+        queue_read(side, make_read(int'(BURST_FIXED), 0, size, -1));
+      end
+    end
+    drain(DRAIN_TIMEOUT);
+  endtask
+
+  task automatic test_read_many_ids();
+    memory_a.max_delay = 40;
+    memory_b.max_delay = 40;
+    for (int side = 0; side < SIDES; side++) begin
+      for (int i = 0; i < 150; i++) begin
+        queue_read(side, make_read(-1, int'($urandom_range(0, 7)), -1, int'($urandom_range(0, 255))
+                   ));
+      end
+      for (int i = 0; i < 150; i++) begin
+        queue_read(side, make_read(-1, int'($urandom_range(0, 3)), -1, int'($urandom_range(0, 3))));
+      end
+    end
+    drain(DRAIN_TIMEOUT);
+  endtask
+
+  task automatic test_read_random_backpressure();
+    set_backpressure(int'($urandom_range(20, 70)), int'($urandom_range(20, 70)),
+                     int'($urandom_range(0, 30)));
+    queue_random_reads(0, 400, 31, 16);
+    queue_random_reads(1, 400, 31, 16);
+    drain(DRAIN_TIMEOUT);
+  endtask
+
+  task automatic test_read_both_directions();
+    set_backpressure(10, 10, 5);
+    queue_random_reads(0, 600, 63, 64);
+    queue_random_reads(1, 600, 63, 64);
+    drain(DRAIN_TIMEOUT);
+  endtask
+
+  task automatic test_lane_rates();
+    int dividers[4] = '{1, 2, 4, 8};
+    for (int i = 0; i < 4; i++) begin
+      set_rate(dividers[i]);
+      repeat (64) @(posedge clk);
+      queue_random_reads(0, 30, 31, 16);
+      queue_random_reads(1, 30, 31, 16);
+      drain(DRAIN_TIMEOUT);
+      $display("lane rate %0d Mb/s passed", 2048 / dividers[i]);
+    end
+  endtask
+
+  task automatic test_lane_skew();
+    queue_random_reads(0, 60, 31, 16);
+    queue_random_reads(1, 60, 31, 16);
+    drain(DRAIN_TIMEOUT);
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      link_down_both();
+      channel_ab.clear_skew();
+      channel_ba.clear_skew();
+      channel_ab.skew[lane] = 3;
+      channel_ba.skew[lane] = 3;
+      link_up_both(URA_FEC_SSC3);
+      queue_random_reads(0, 6, 15, 8);
+      queue_random_reads(1, 6, 15, 8);
+      drain(DRAIN_TIMEOUT);
+    end
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    int victim, peer;
+    int outstanding_at_reset;
+    logic [URA_APB_DATA_BITS-1:0] irq_status;
+    longint unsigned slverr_before;
+    longint unsigned start;
+
+    set_backpressure(10, 20, 10);
+    queue_random_reads(0, 400, 15, 32);
+    queue_random_reads(1, 400, 15, 32);
+    repeat ($urandom_range(300, 1500)) @(posedge clk);
+
+    // Reset one adapter with its own host and memory
+    victim = int'($urandom_range(0, 1));
+    peer   = 1 - victim;
+    @(negedge clk);
+    if (victim == 0) rst_n_a = 1'b0;
+    else rst_n_b = 1'b0;
+    monitor_ab.stop();
+    monitor_ba.stop();
+    model.flush_side(victim);
+    model.host_link_lost(peer);
+    model.make_optional();
+    if (peer == 0) host_a.drop_commands();
+    else host_b.drop_commands();
+    outstanding_at_reset = model.host_outstanding(peer);
+    slverr_before = model.slverr_reads[peer];
+    $display("reset of side %s with %0d reads outstanding at side %s", side_name(victim),
+             outstanding_at_reset, side_name(peer));
+    repeat ($urandom_range(5, 40)) @(posedge clk);
+
+    // A read in the first cycle after reset meets a link that is DOWN
+    @(negedge clk);
+    if (victim == 0) begin
+      host_a.link_down = 1;
+      host_a.arm_exit_read(make_read(-1, -1, -1, -1));
+    end else begin
+      host_b.link_down = 1;
+      host_b.arm_exit_read(make_read(-1, -1, -1, -1));
+    end
+    @(negedge clk);
+    if (victim == 0) rst_n_a = 1'b1;
+    else rst_n_b = 1'b1;
+
+    // The peer completes its outstanding reads with SLVERR once its link is DOWN.
+    // We poll its state while it drains, and an OKAY beat seen a few cycles
+    // after the poll read DOWN fails the test.
+    start = cycle;
+    fork
+      begin
+        while (!all_idle()) begin
+          if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+            string state;
+            state = $sformatf(
+                "after the reset of side %s: reads outstanding at host A %0d, host B %0d",
+                side_name(
+                    victim
+                ),
+                model.host_outstanding(
+                    0
+                ),
+                model.host_outstanding(
+                    1
+                )
+            );
+            tb_fail({state, link_summary()});
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        if (peer == 0) firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+        else firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+        model.okay_deadline[peer] = cycle + 2;
+      end
+    join
+    model.okay_deadline[peer] = '1;
+    if (peer == 0) firmware_a.apb_read(REG_IRQ_STATUS, irq_status);
+    else firmware_b.apb_read(REG_IRQ_STATUS, irq_status);
+    if (!irq_status[1]) begin
+      tb_fail($sformatf("side %s reads DOWN but IRQ_STATUS.LINK_DOWN is clear", side_name(peer)));
+    end
+    if (outstanding_at_reset > 0 && model.slverr_reads[peer] == slverr_before) begin
+      tb_fail($sformatf(
+              "host %s had %0d reads outstanding at the peer reset and saw no SLVERR",
+              side_name(
+                  peer
+              ),
+              outstanding_at_reset
+              ));
+    end
+
+    // Back up, with traffic both ways
+    model.flush_wire();
+    model.flush_manager();
+    host_a.link_down = 0;
+    host_b.link_down = 0;
+    model.host_link_back(peer);
+    link_up_both(URA_FEC_SSC3);
+    queue_random_reads(0, 150, 15, 32);
+    queue_random_reads(1, 150, 15, 32);
+    drain(DRAIN_TIMEOUT);
+  endtask
+
+  task automatic test_latency();
+    longint unsigned tx_cycles, rx_cycles, arrival;
+    int worst_tx, worst_rx;
+    worst_tx = 0;
+    worst_rx = 0;
+    // Random moments first, then requests timed to meet a marker beat
+    for (int probe = 0; probe < 16; probe++) begin
+      int side;
+      int lead;
+      side = probe % 2;
+      repeat ($urandom_range(100, 700)) @(posedge clk);
+      if (probe >= 4) begin
+        lead = DEFAULT_MARKER_INTERVAL - 2 - (probe - 4) / 2;
+        if (side == 0) wait (monitor_ab.period_beat == lead);
+        else wait (monitor_ba.period_beat == lead);
+      end
+      flit_check[side].probe_armed = 1;
+      flit_check[side].probe_hit   = 0;
+      if (side == 0) begin
+        host_a.probe_cycle = 0;
+        host_a.probe_armed = 1;
+        channel_ab.record_arrival = 1;
+        memory_b.probe_cycle = 0;
+        memory_b.probe_armed = 1;
+      end else begin
+        host_b.probe_cycle = 0;
+        host_b.probe_armed = 1;
+        channel_ba.record_arrival = 1;
+        memory_a.probe_cycle = 0;
+        memory_a.probe_armed = 1;
+      end
+      queue_read(side, make_read(int'(BURST_INCR), 0, 4, int'($urandom_range(0, 255))));
+      drain(DRAIN_TIMEOUT);
+      if (!flit_check[side].probe_hit) tb_fail("latency probe saw no AR slot on the lanes");
+      if (side == 0) begin
+        tx_cycles = flit_check[0].probe_cycle - host_a.probe_cycle;
+        arrival = channel_ab.arrival_of(flit_check[0].probe_beat);
+        rx_cycles = memory_b.probe_cycle - arrival;
+        host_a.probe_armed = 0;
+        memory_b.probe_armed = 0;
+        channel_ab.record_arrival = 0;
+      end else begin
+        tx_cycles = flit_check[1].probe_cycle - host_b.probe_cycle;
+        arrival = channel_ba.arrival_of(flit_check[1].probe_beat);
+        rx_cycles = memory_a.probe_cycle - arrival;
+        host_b.probe_armed = 0;
+        memory_a.probe_armed = 0;
+        channel_ba.record_arrival = 0;
+      end
+      flit_check[side].probe_armed = 0;
+      $display(
+          "latency %s->%s: s_axi_arvalid to PHY %0d cycles (target 6), PHY to m_axi_arvalid %0d cycles (target 8)",
+          side_name(side), side_name(1 - side), tx_cycles, rx_cycles);
+      $display("METRIC latency_tx_%s%s %0d cycles, target 6", side_name(side), side_name(1 - side),
+               tx_cycles);
+      $display("METRIC latency_rx_%s%s %0d cycles, target 8", side_name(side), side_name(1 - side),
+               rx_cycles);
+      if (arrival == 0) tb_fail("latency probe lost the arrival of the AR flit");
+      if (int'(tx_cycles) > worst_tx) worst_tx = int'(tx_cycles);
+      if (int'(rx_cycles) > worst_rx) worst_rx = int'(rx_cycles);
+    end
+    if (worst_tx > 6) tb_fail($sformatf("transmit latency %0d cycles, target 6", worst_tx));
+    if (worst_rx > 8) tb_fail($sformatf("receive latency %0d cycles, target 8", worst_rx));
+  endtask
+
+  // Test selection
+  initial begin
+    int seed_value;
+    int credit_interval;
+
+    // Start high so the reset below has a falling edge for the asynchronous flops
+    rst_n_a = 1'b1;
+    rst_n_b = 1'b1;
+    #1ps;
+    rst_n_a = 1'b0;
+    rst_n_b = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
+    if (!$value$plusargs("SEED=%d", seed_value)) seed_value = 1;
+    test_seed = seed_value;
+    credit_interval = DEFAULT_CREDIT_INTERVAL;
+    flit_trace = $test$plusargs("FLITLOG");
+    if ($value$plusargs("CHECK_CREDIT_INTERVAL=%d", credit_interval)) begin
+      $display("flit checker allows %0d DATA flits between credit blocks", credit_interval);
+    end
+    void'($urandom(seed_value));
+    build_model();
+    flit_check[0].credit_interval = credit_interval;
+    flit_check[1].credit_interval = credit_interval;
+    if (!(test_name inside {"read_single", "read_burst_lengths", "read_burst_types",
+                            "read_many_ids", "read_random_backpressure", "read_both_directions",
+                            "lane_rates", "lane_skew", "reset_mid_traffic", "latency"})) begin
+      tb_fail($sformatf("unknown test %s", test_name));
+    end
+    channel_ab.randomize_skew();
+    channel_ba.randomize_skew();
+    if (test_name != "lane_skew") begin
+      channel_ab.clear_skew();
+      channel_ba.clear_skew();
+    end
+    if (test_name == "lane_rates") set_rate(1 << $urandom_range(0, 3));
+    if (test_name == "lane_skew" || test_name == "reset_mid_traffic") watchdog_limit = 4_000_000;
+
+    reset_all();
+    link_up_both(URA_FEC_SSC3);
+    case (test_name)
+      "read_single": test_read_single();
+      "read_burst_lengths": test_read_burst_lengths();
+      "read_burst_types": test_read_burst_types();
+      "read_many_ids": test_read_many_ids();
+      "read_random_backpressure": test_read_random_backpressure();
+      "read_both_directions": test_read_both_directions();
+      "lane_rates": test_lane_rates();
+      "lane_skew": test_lane_skew();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "latency": test_latency();
+      default: tb_fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_pass();
+  end
+
+endmodule

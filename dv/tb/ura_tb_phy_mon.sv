@@ -1,0 +1,137 @@
+// PHY monitor of one direction: marker framing and flit reassembly at the transmitter
+`timescale 1ps / 1ps
+module ura_tb_phy_mon
+  import ura_pkg::*;
+  import ura_tb_pkg::*;
+#(
+    parameter int DIR = 0
+) (
+    input logic                                            clk,
+    input logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] tx_data,
+    input logic                                            tx_ready
+);
+
+  typedef enum int {
+    MON_OFF,
+    MON_HUNT,
+    MON_LOCKED
+  } mon_state_e;
+
+  // Settings
+  int marker_interval = DEFAULT_MARKER_INTERVAL;
+  int width = URA_NUM_LANES;
+
+  mon_state_e state = MON_OFF;
+  longint unsigned beats = 0;
+  int period_beat = 0;
+  int flit_beat = 0;
+  longint unsigned flit_first_beat = 0;
+  longint unsigned flit_first_cycle = 0;
+  longint unsigned markers = 0;
+  logic [7:0] marker_count;
+  logic [7:0] lane_xor[URA_NUM_PHY_LANES];
+  ura_flit_t flit;
+
+  function automatic void start();
+    state = MON_HUNT;
+  endfunction
+
+  function automatic void stop();
+    state = MON_OFF;
+  endfunction
+
+  function automatic bit locked();
+    return state == MON_LOCKED;
+  endfunction
+
+  function automatic bit is_marker(int lane, logic [URA_LANE_BITS-1:0] word);
+    return word[31:24] == MARKER_TAG && int'(word[23:19]) == lane && word[18:16] == 3'b000;
+  endfunction
+
+  function automatic logic [7:0] word_xor(logic [URA_LANE_BITS-1:0] word);
+    return word[31:24] ^ word[23:16] ^ word[15:8] ^ word[7:0];
+  endfunction
+
+  function automatic string where();
+    return $sformatf("direction %s->%s beat %0d", side_name(DIR), side_name(1 - DIR), beats);
+  endfunction
+
+  always @(posedge clk) begin
+    if (tx_ready) begin
+      case (state)
+        MON_HUNT: begin
+          bit all_markers;
+          all_markers = 1;
+          for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+            if (!is_marker(l, tx_data[l])) all_markers = 0;
+          end
+          if (all_markers) begin
+            state = MON_LOCKED;
+            period_beat = 0;
+            flit_beat = 0;
+            markers++;
+            marker_count = tx_data[0][15:8];
+            for (int l = 0; l < URA_NUM_PHY_LANES; l++) lane_xor[l] = 8'h00;
+          end
+        end
+        MON_LOCKED: begin
+          if (period_beat == marker_interval) begin
+            // Marker beat
+            for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+              if (!is_marker(l, tx_data[l]) || tx_data[l][7:0] != lane_xor[l]) begin
+                tb_fail($sformatf(
+                        "%s: lane %0d expected marker 4D with lane %0d and check %02x, seen %08x",
+                        where(),
+                        l,
+                        l,
+                        lane_xor[l],
+                        tx_data[l]
+                        ));
+              end
+              lane_xor[l] = 8'h00;
+            end
+            marker_count++;
+            for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+              if (tx_data[l][15:8] != marker_count) begin
+                tb_fail($sformatf(
+                        "%s: lane %0d marker count expected %0d seen %0d",
+                        where(),
+                        l,
+                        marker_count,
+                        tx_data[l][15:8]
+                        ));
+              end
+            end
+            if (flit_beat != 0) tb_fail($sformatf("%s: marker inside a flit", where()));
+            period_beat = 0;
+            markers++;
+          end else begin
+            // Flit beat
+            for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+              lane_xor[l] ^= word_xor(tx_data[l]);
+              if (l >= width && tx_data[l] != '0) begin
+                tb_fail($sformatf("%s: lane %0d not in use carries %08x", where(), l, tx_data[l]));
+              end
+            end
+            if (flit_beat == 0) begin
+              flit_first_beat  = beats;
+              flit_first_cycle = cycle;
+            end
+            for (int l = 0; l < width; l++) begin
+              flit[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = tx_data[l];
+            end
+            flit_beat++;
+            if (flit_beat * width == URA_FLIT_WORDS) begin
+              flit_beat = 0;
+              flit_check[DIR].check_flit(flit, flit_first_beat, flit_first_cycle);
+            end
+            period_beat++;
+          end
+        end
+        default: ;
+      endcase
+      beats++;
+    end
+  end
+
+endmodule
