@@ -7,15 +7,25 @@ word drives a field unit and a bulk mover that write the slot straight into a
 window of two flit payloads. The retry unit takes the front flit of the window
 whenever it has a flit slot to fill.
 
+Two ROM images are built into the RTL. The default set writes the slot layouts
+of the interface specification, and the dense set writes shorter layouts for
+some AXI and message records. The ``FORMAT`` parameter of ``ura_fmt`` picks
+one (``FMT_SET_DEFAULT``, the default, or ``FMT_SET_DENSE``), and the receiving
+side must load the matching parser table.
+
 Pipeline
 --------
 
 When ``vc_fmt_valid_t1`` and ``fmt_vc_ready_t1`` are both high, the record and
 the first word of its program are registered at the end of t1. The entry point
 depends only on the channel and ``lan_all_fec_mode``, so the ROM read is a
-constant lookup on ``vc_fmt_chan_t1``. In t2 the word executes and the slot is
-merged into the window, which is registered at the end of t2. The front flit is
-offered on ``fmt_rty_valid_t3`` in the next cycle.
+constant lookup on ``vc_fmt_chan_t1``. The record count of the word and the
+slot and bulk lengths that depend on it are worked out in the same cycle and
+registered with the word. For a new record the count is cut by the entry word
+of every channel, fixed in logic, so it does not wait for the ROM read. In t2
+the word executes and the slot is merged into the window, which is registered
+at the end of t2. The front flit is offered on ``fmt_rty_valid_t3`` in the next
+cycle.
 
 The next slot's first word is fetched while the last word of the current one
 executes, so one-word programs give one slot a cycle. A word that is not the
@@ -33,7 +43,7 @@ bubble and the target word.
 Microcode word
 --------------
 
-A word is 95 bits wide (``fmt_word_t`` in the ROM package). The field op and
+A word is 107 bits wide (``fmt_word_t`` in the ROM package). The field op and
 the bulk move of one word act on the same record and slot, and their results
 are OR-ed together with the type nibble, so a program keeps them apart.
 
@@ -45,32 +55,38 @@ are OR-ed together with the type nibble, so a program keeps them apart.
      - bits
      - meaning
    * - end_prog
-     - 94
+     - 106
      - last word of the program
    * - slot_start
-     - 93
+     - 105
      - opens the slot: writes the type nibble and fixes the slot length
    * - slot_type
-     - 92:89
+     - 104:101
      - type nibble written to slot bits 3:0
    * - len_base
-     - 88:83
+     - 100:95
      - slot length in bytes
    * - len_add_count
-     - 82
-     - add the record count to the slot length
-   * - count_byte
-     - 81:76
-     - record byte that holds the count
+     - 94
+     - add the count to the slot length
+   * - count_bit
+     - 93:85
+     - record bit offset of the count field
    * - count_width
-     - 75:73
-     - count width in bits (0 to 6), taken from the low bits of that byte
+     - 84:80
+     - count field width in bits (0 to 16)
+   * - count_max
+     - 79:74
+     - the count saturates at this value
+   * - count_branch
+     - 73
+     - branch to ``target`` when the count field is not zero
    * - bulk_len
      - 72:67
      - bulk move length in bytes (0 to 52)
    * - bulk_add_count
      - 66
-     - add the record count to the bulk move length
+     - add the count to the bulk move length
    * - bulk_src
      - 65:60
      - first record byte of the bulk move
@@ -132,57 +148,199 @@ The bulk mover is a byte rotator of the record by ``bulk_dst - bulk_src`` with a
 byte mask, and it runs beside the field unit in the same stage. Everything
 written is clipped to the slot length.
 
-The slot length of a start word is ``len_base``, plus the record count if
+The slot length of a start word is ``len_base``, plus the count if
 ``len_add_count`` is set. Later words of the same program write into the slot
 that the start word opened.
+
+The count is the ``count_width``-bit record field at ``count_bit``, saturated at
+``count_max`` before it is added to a length. The saturation is what lets the
+ROM check bound a slot whose length comes from the record, because a record
+field of six bits could otherwise ask for 63 bytes. The count branch tests the
+field before saturation and shares ``target`` with the compare-branch. It lets
+a word branch while its field op is busy with an insert, as the FEC-off middle
+chunk below does, and it resolves early in t2 because the count is registered.
 
 Entry points
 ------------
 
 The lower half of the ROM holds the programs for FEC on (52-byte payload) and
 the upper half those for FEC off (58 bytes). A program and its branch targets
-stay in one half.
+stay in one half. The addresses below are those of the FEC-on half, and the
+FEC-off entry is 0x80 higher.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
 
    * - record
-     - FEC on
-     - FEC off
+     - default set
+     - dense set
      - slot
    * - AR, AW
      - 0x00, 0x01
-     - 0x80, 0x81
-     - type 1, 2, 14 bytes
+     - 0x40, 0x48
+     - type 1 or 2, or 12 or 13 in the dense set
    * - W
      - 0x02
-     - 0x82
-     - type 3, 18 bytes, or branch
+     - 0x50
+     - type 3, or branch to 0x10 (type 4)
    * - R
      - 0x03
-     - 0x83
-     - type 5, 18 bytes
+     - 0x03
+     - type 5
    * - B
      - 0x04
-     - 0x84
-     - type 6, 2 bytes
+     - 0x58
+     - type 6
+   * - stream chunk
+     - 0x20
+     - 0x20
+     - type 7, 8, 9 or 11
    * - MSG
      - 0x06
-     - 0x86
-     - type 10, 9 bytes
-   * - W with partial strobes
-     - 0x10
-     - 0x90
-     - type 4, 19 bytes
-   * - stream chunk (reserved)
-     - 0x20
-     - 0xA0
-     - none
+     - 0x60
+     - type 10
 
-The stream entry currently holds a word that ends the program without opening a
-slot, so a stream record is consumed and produces nothing. The stream chunk
-programs will be placed there.
+Stream chunk programs
+---------------------
+
+A stream record becomes one of four chunk slots, chosen from the control bits
+in lane 7 of the record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - control bits
+     - slot
+     - length
+   * - no sop, no eop, count 0
+     - middle, type 8
+     - one payload
+   * - sop, split 0, no eop, count 0
+     - first, type 7
+     - one payload
+   * - eop without sop
+     - last, type 9
+     - 3 + count
+   * - any other combination
+     - full control, type 11
+     - 4 + count
+
+The middle chunk is the common case, so its word is the entry word and the
+other kinds are reached by branching out of it. With FEC on the entry word
+moves 51 chunk bytes and compares lane 7 bits 15:8 (sop, eop and count) with
+zero, branching when any is set. Two compare words then find a first or last
+chunk, and the full-control word is the fall-through.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - address
+     - word (FEC on)
+   * - 0x20
+     - end_prog, slot_start, slot_type 8, len_base 52, bulk 51 bytes from 0 to
+       1, compare-branch on record bits 456 to 463, not equal to 0, target 0x21
+   * - 0x21
+     - compare-branch on record bits 456 to 469, equal to 1 (sop alone), target
+       0x24
+   * - 0x22
+     - compare-branch on record bits 456 to 457, equal to 2 (eop alone), target
+       0x25
+   * - 0x23
+     - end_prog, slot_start, slot_type 11, len_base 4 plus the count (record bit
+       458, 6 bits, saturated at 48), bulk of count bytes from 0 to 4, insert
+       record bits 448 to 469 at slot bit 4
+   * - 0x24
+     - end_prog, slot_start, slot_type 7, len_base 52, bulk 50 bytes from 0 to
+       2, insert record bits 448 to 456 at slot bit 4
+   * - 0x25
+     - end_prog, slot_start, slot_type 9, len_base 3 plus the count (saturated at
+       49), bulk of count bytes from 0 to 3, insert record bits 448 to 463 at
+       slot bit 4
+
+With FEC off a middle chunk carries 57 bytes, five more than the bulk mover
+can move, so its entry word inserts chunk bytes 52 to 56 with the field op and
+tests the control byte with a count branch instead of a compare. The first
+chunk (56 bytes) takes a second word for its last four bytes. Last and
+full-control chunks with a count of 52 or more go to two-word programs. Their
+start word moves 52 bytes and sets the length from the low two count bits,
+which hold the count less 52 for counts 52 to 55, and the second word moves
+those remaining bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - address
+     - word (FEC off)
+   * - 0xA0
+     - end_prog, slot_start, slot_type 8, len_base 58, bulk 52 bytes from 0 to
+       1, insert record bits 416 to 455 at slot bit 424, count branch on record
+       bits 456 to 463, target 0xA1
+   * - 0xA1
+     - compare-branch on record bits 456 to 469, equal to 1, target 0xA8
+   * - 0xA2
+     - compare-branch on record bits 456 to 457, equal to 2, target 0xAA
+   * - 0xA3
+     - compare-branch on record bits 460 to 463 (count bits 5:2), equal to 13,
+       target 0xA6
+   * - 0xA4
+     - end_prog, slot_start, slot_type 11, len_base 4 plus the count (saturated
+       at 52), bulk of count bytes from 0 to 4, insert record bits 448 to 469 at
+       slot bit 4
+   * - 0xA6
+     - slot_start, slot_type 11, len_base 56 plus the count (record bit 458, 2
+       bits, saturated at 2), bulk 52 bytes from 0 to 4, insert record bits 448
+       to 469 at slot bit 4
+   * - 0xA7
+     - end_prog, bulk of count bytes (2 bits, saturated at 2) from 52 to 56
+   * - 0xA8
+     - slot_start, slot_type 7, len_base 58, bulk 52 bytes from 0 to 2, insert
+       record bits 448 to 456 at slot bit 4
+   * - 0xA9
+     - end_prog, insert record bits 416 to 447 at slot bit 432
+   * - 0xAA
+     - compare-branch on record bits 460 to 463, equal to 13, target 0xAC
+   * - 0xAB
+     - end_prog, slot_start, slot_type 9, len_base 3 plus the count (saturated at
+       52), bulk of count bytes from 0 to 3, insert record bits 448 to 463 at
+       slot bit 4
+   * - 0xAC
+     - slot_start, slot_type 9, len_base 55 plus the count (2 bits, saturated at
+       3), bulk 52 bytes from 0 to 3, insert record bits 448 to 463 at slot bit 4
+   * - 0xAD
+     - end_prog, bulk of count bytes (2 bits, saturated at 3) from 52 to 55
+
+Every taken branch costs one bubble, so only the middle chunk runs at one
+record a cycle. The other kinds hold dispatch for the cycles below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - chunk
+     - FEC on
+     - FEC off
+   * - middle
+     - 1
+     - 1
+   * - first
+     - 5
+     - 6
+   * - last
+     - 6
+     - 7, or 9 with a count of 52 or more
+   * - full control
+     - 5
+     - 6, or 8 with a count of 52 or more
+
+Note that at 16 lanes and 2.048 Gb/s the link takes a flit every cycle and a
+FEC-on chunk fills a flit, so every cycle above one becomes a NULL flit. When
+the stream front end joins packets with full-control chunks, a 1 KB packet of
+about 20 chunks loses four flit slots. At lower lane rates and widths the
+window absorbs the extra cycles.
 
 Example program
 ---------------
@@ -209,17 +367,124 @@ to 18.
      - end_prog, slot_start, slot_type 4, len_base 19, bulk 16 bytes from 0 to
        3, insert record bits 128 to 144 at slot bit 4
 
+Dense format set
+----------------
+
+The dense set keeps the default R, partial W and stream programs and changes
+the slots below. Slot bit ranges are given as in the interface specification,
+and bits not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - slot
+     - type
+     - length
+     - contents
+   * - AR, AW short
+     - 12, 13
+     - 9
+     - 4 to 32 attributes bits 28:0 (lane 1), 40 to 71 address bits 31:0
+       (lane 0). Sent when address bits 63:32, qos and region are all zero
+   * - AR, AW
+     - 1, 2
+     - 14
+     - as in the default set
+   * - W all strobes
+     - 3
+     - 17
+     - 4 last (lane 2 bit 0), 8 to 135 data (lanes 0 and 1)
+   * - B
+     - 6
+     - 2
+     - as in the default set
+   * - MSG
+     - 10
+     - 5 or 9
+     - 4 to 6 length extension (0 or 4), then 4 or 8 data bytes from bit 8
+       (lane 0). The short form is sent when data bits 63:32 are zero
+
+The AR and AW programs add qos and region to the upper address bits in the
+accumulator, which is zero only when all three are zero, so one compare picks
+the form. The W word is the 17-byte slot itself and leaves for the partial W
+program through a count branch on the inverted strobes, because its field op
+inserts ``last``. The B program builds its field in the accumulator. It is two
+cycles slower than the default word and is kept so that mask and insert from
+the accumulator run in a real program.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - address
+     - word
+   * - 0x40
+     - extract record bits 32 to 63 (AW program at 0x48 to 0x4C, with types 13
+       and 2)
+   * - 0x41
+     - add record bits 93 to 100 (qos and region)
+   * - 0x42
+     - compare-branch on accumulator bits 32:0, not equal to 0, target 0x44
+   * - 0x43
+     - end_prog, slot_start, slot_type 12, len_base 9, bulk 4 bytes from 0 to 5,
+       insert record bits 64 to 92 at slot bit 4
+   * - 0x44
+     - the default AR word
+   * - 0x50
+     - end_prog, slot_start, slot_type 3, len_base 17, bulk 16 bytes from 0 to
+       1, insert record bit 128 at slot bit 4, count branch on record bits 129 to
+       144, target 0x10
+   * - 0x58
+     - extract record bits 0 to 63
+   * - 0x59
+     - mask with the immediate 0x3FF
+   * - 0x5A
+     - end_prog, slot_start, slot_type 6, len_base 2, insert accumulator bits
+       9:0 at slot bit 4
+   * - 0x60
+     - end_prog, slot_start, slot_type 10, len_base 5, bulk 4 bytes from 0 to 1,
+       compare-branch on record bits 32 to 63, not equal to 0, target 0x61
+   * - 0x61
+     - end_prog, slot_start, slot_type 10, len_base 9, bulk 8 bytes from 0 to 1,
+       insert the immediate 4 (3 bits) at slot bit 4
+
+The matching parser table differs from the default one in the entries below.
+The stream entries are the default ones for the FEC mode in use.
+
+.. code-block:: c
+
+   ura_parse_slot(URA_SLOT_W_FULL, URA_CHAN_W, 17, 0, 0, 0);
+   ura_parse_entry(URA_SLOT_W_FULL, 0, 8, 64);
+   ura_parse_entry(URA_SLOT_W_FULL, 1, 72, 64);
+   ura_parse_entry(URA_SLOT_W_FULL, 2, 4, 1);
+
+   ura_parse_slot(URA_SLOT_MSG, URA_CHAN_MSG, 5, 4, 3, 0);
+   ura_parse_entry(URA_SLOT_MSG, 0, 8, 64);
+
+   ura_parse_slot(12, URA_CHAN_AR, 9, 0, 0, 0);
+   ura_parse_entry(12, 0, 40, 32);
+   ura_parse_entry(12, 1, 4, 29);
+
+   ura_parse_slot(13, URA_CHAN_AW, 9, 0, 0, 0);
+   ura_parse_entry(13, 0, 40, 32);
+   ura_parse_entry(13, 1, 4, 29);
+
+The parser reads bits past the end of a slot as zero, so the 64-bit message
+field rebuilds the short form with zero upper bits.
+
 ROM check
 ---------
 
-No program may write past one payload. ``ura_fmt`` evaluates the ROM at
+No program may write past one payload. ``ura_fmt`` evaluates its ROM at
 elaboration and stops with ``$fatal`` if any word can open a slot of zero length
 or longer than its half's payload, move or insert past its slot (or past the
-payload, for a word that does not open a slot), read past the record, or
-branch into the other half. Slang and ``verilator --lint-only`` fail on it, so
-``make lint`` fails. The unit testbench also walks every program path from
-every entry point with its own code and fails on the same faults, because the
-simulation build is run with ``-Wno-fatal``.
+payload, for a word that does not open a slot), move more than 52 bytes, read
+past the record, or branch into the other half. Lengths taken from the record
+are bounded by the count saturation. Slang and ``verilator --lint-only`` fail
+on it, so ``make lint`` fails. The unit testbench also walks every program path
+of both sets from every entry point with its own code and fails on the same
+faults, because the simulation build is run with ``-Wno-fatal``.
 
 Packing window
 --------------
@@ -232,7 +497,9 @@ front flit leaves goes to the new front flit. A slot that crosses byte L lands
 in both flits in the same cycle, and so does a field whose bits cross it.
 
 ``fmt_rty_valid_t3`` is high when the front flit holds at least one slot byte
-and no multi-word program is still writing a slot that starts in it. When
+and no multi-word program is still writing a slot that starts in it. A
+multi-word program may open its slot in a front flit that is already valid,
+which then drops ``fmt_rty_valid_t3`` until the program ends. When
 ``rty_fmt_take_t3`` is high with it, the front flit leaves as it is, its unused
 tail reading as a NOP slot, and the back flit moves to the front. A take while
 valid is low has no effect. With FEC on, payload bytes 52 to 57 are driven to
@@ -249,14 +516,24 @@ that flit is at the front. Two conditions are added to avoid wasting space:
 - No block is reserved if the slot being placed would then run past the back
   flit. The block is reserved in a later flit instead.
 
-``fmt_vc_ready_t1`` is high when the sequencer can start a program next cycle
-and the window will still have room for the longest slot that any ROM program
-can open (19 bytes with the default programs). The room check uses the fill
-pointer after this cycle's take, the length bound of the slot now executing and
-seven bytes for a possible credit block. All of these come from registers except
-the take, which only selects between two precomputed results. With a take in
-every cycle and one-word programs the check never fails, so one record is
-accepted in every cycle.
+Note that a back flit opened before ``rty_fmt_credit_due`` rises carries no
+block, so the block can land one flit later than the flit that follows the
+rise.
+
+``fmt_vc_ready_t1`` is high when the sequencer can take a record next cycle,
+that is when no later word of a program is due, no branch target is being read
+and the hold register is empty. It comes from registers only. A program starts
+only when the window has room for the longest slot it can open. That bound is
+found for every ROM address at elaboration by following end flags and branch
+targets, and it is 52 bytes (FEC on) or 58 bytes (FEC off) for a stream record
+and 19 bytes or less for the others. The room uses the fill pointer after this
+cycle's take, the length bound of the slot now executing and seven bytes for a
+possible credit block, and the take only selects between two precomputed
+results. A record whose program does not fit waits in the hold register, like
+one accepted in the cycle of a taken branch. With a take in every cycle,
+one-word programs and no credit block due, a record is accepted and started in
+every cycle. While a block is due and not yet reserved, back-to-back chunks of
+one payload wait a cycle.
 
 Link down and errors
 --------------------
@@ -271,20 +548,23 @@ asserts that it never pulses.
 Verification
 ------------
 
-The unit testbench (``make unit UNIT=fmt``) drives random records of every
-default kind, with noise in the image bits above each record, with random gaps,
-take patterns (every cycle, every second or fourth cycle, random) and credit
-requests, in both FEC modes. It rebuilds the slot stream from the flits handed
-over, skipping credit blocks and NOP padding, and compares it byte by byte with
-slot images from its own encoder of the default layouts. Directed cases cover
-the t3 latency of every kind, 300 cycles of one record and one flit a cycle,
-a partial W slot at every payload offset (which puts its field insert across the
-flit boundary), slots running into a credit flit, link down and reset in
-mid-traffic with a record in the first cycle after each. The execute stage is
-also run alone with 20,000 random legal words against a model of the word
-encoding, which covers the extract, mask, add, accumulator and immediate paths
-that the default programs do not use. Multi-word programs that write one slot
-over several words are not exercised, because no default program has one.
+The unit testbench (``make unit UNIT=fmt``) runs one formatter of each set, the
+other held down, through the same sequence in both FEC modes. It drives random
+records of every kind, including all four chunk kinds, with noise in the image
+bits above each record, with random gaps, take patterns (every cycle, every
+second or fourth cycle, random) and credit requests. It rebuilds the slot
+stream from the flits handed over, skipping credit blocks and NOP padding, and
+compares it byte by byte with slot images from its own encoder of the layout
+tables. Each encoded slot is also parsed with a model of the parser loaded
+through the firmware calls above, which must give the slot's length and rebuild
+the record (for a stream chunk, the bytes the slot carries).
+
+Directed cases cover the latency of every kind, 300 cycles of one-word records
+and one flit a cycle, the longest slot of each chunk kind and a partial W slot
+at every payload offset, slots running into a credit flit, link down and reset
+in mid-traffic with a record in the first cycle after each. The execute stage
+is also run alone with 20,000 random legal words against a model of the word
+encoding, covering the count extraction, saturation and count branch.
 
 .. list-table::
    :header-rows: 1
@@ -292,12 +572,23 @@ over several words are not exercised, because no default program has one.
 
    * - run
      - result
-   * - unit testbench, seeds 1 to 10
+   * - unit testbench, seeds 1 to 16
      - pass
-   * - ``verilator --lint-only -Wall`` and slang on the top level
+   * - ``verilator --lint-only -Wall`` and slang on the top level, and on
+       ``ura_fmt`` alone with each format set
      - no formatter warnings
-   * - Yosys elaboration check of the unit (latches, loops, drivers)
-     - no problems
+   * - ROM with one stream length raised past the payload
+     - lint and slang stop with the ROM check
+   * - ROM with a stream control insert one bit short, or the dense message
+       length extension cleared
+     - unit testbench fails on slot bytes
    * - Yosys generic synthesis of the unit with FEC on, ``ltp``
-     - about 15,800 cells, longest path 41 cells (fill pointer through the
-       take to the window), 17 cells to ``fmt_vc_ready_t1``
+     - about 21,300 cells, longest path 44 cells (fill pointer through the
+       take to the window)
+   * - top-level tests ``read_single``, ``read_both_directions``,
+       ``read_many_ids``, ``latency`` and ``reset_mid_traffic``, seed 1
+     - pass
+   * - top-level tests ``lane_rates``, ``read_random_backpressure`` and
+       ``read_burst_lengths``, seed 1
+     - fail with 17 DATA flits between credit blocks (see the note on credit
+       blocks above)

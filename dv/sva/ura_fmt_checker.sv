@@ -14,12 +14,14 @@ module ura_fmt_checker
     input logic lan_all_down,
     input ura_fmt_evt_t fmt_csr_evt,
     input logic exec_start,
-    input logic exec_end
+    input logic exec_end,
+    input logic slot_open
 );
 
   localparam int unsigned CREDIT_BITS = URA_CREDIT_BYTES * 8;
   localparam int unsigned FEC_PAYLOAD_BITS = URA_PAYLOAD_FEC_BYTES * 8;
   localparam int unsigned INFLIGHT_MAX = 2;
+  localparam int unsigned SLOT_OPEN_MAX = 8;
 
   logic handed;
   logic accept;
@@ -66,9 +68,16 @@ module ura_fmt_checker
       exec_start |-> inflight_q != '0 && !slot_started_q);
 
   // Front flit handshake
+  // A program of several words may open its slot in a valid front flit, which
+  // then waits for the program to end
   a_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
-      fmt_rty_valid_t3 && !rty_fmt_take_t3 |=> lan_all_down || fmt_rty_valid_t3);
+      fmt_rty_valid_t3 && !rty_fmt_take_t3 |=> lan_all_down || fmt_rty_valid_t3 || slot_open);
+
+  a_slot_open_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down) $rose(
+      slot_open
+  ) |-> ##[1:SLOT_OPEN_MAX] (lan_all_down || !slot_open));
 
   a_front_kept :
   assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
@@ -135,5 +144,6 @@ bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
     .lan_all_down(lan_all_down),
     .fmt_csr_evt(fmt_csr_evt),
     .exec_start(exec_start),
-    .exec_end(exec_end)
+    .exec_end(exec_end),
+    .slot_open(pack_slot_open)
 );

@@ -3,11 +3,14 @@
 // We fetch the entry word of a dispatched record from the ROM in t1 and run
 // one word a cycle in t2, writing the slot straight into the two-flit packing
 // window. A taken branch annuls its word and spends one bubble fetching the
-// target, and a record accepted in that cycle waits in the hold register.
+// target. A record accepted in that cycle, or one whose program would not fit
+// the window, waits in the hold register.
 module ura_fmt
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
-(
+#(
+    parameter fmt_set_e FORMAT = FMT_SET_DEFAULT
+) (
     input logic clk,
     input logic rst_n,
 
@@ -28,8 +31,11 @@ module ura_fmt
     output ura_fmt_evt_t fmt_csr_evt
 );
 
+  localparam fmt_rom_t ROM = fmt_rom(FORMAT);
+  localparam fmt_bounds_t BOUNDS = fmt_rom_bounds(ROM);
+
   // ROM build check
-  localparam int unsigned ROM_FAULTS = fmt_rom_faults();
+  localparam int unsigned ROM_FAULTS = fmt_rom_faults(ROM);
   if (ROM_FAULTS != 0) begin : g_rom_check
     $fatal(1, "Formatter ROM: %0d words can write past one payload", ROM_FAULTS);
   end
@@ -41,6 +47,11 @@ module ura_fmt
   fmt_pc_t                            redirect_pc_q;
   ura_rec_image_t                     exec_rec_q;
   ura_rec_image_t                     hold_rec_q;
+  ura_rec_image_t                     busy_rec;
+  fmt_count_val_t                     busy_count;
+  fmt_count_val_t                     entry_count;
+  fmt_count_val_t                     fetch_count;
+  fmt_lens_t                          exec_lens_q;
   ura_payload_t                       exec_slot_image;
   logic           [ FMT_ACC_BITS-1:0] acc_q;
   logic           [ FMT_ACC_BITS-1:0] acc_next;
@@ -60,7 +71,9 @@ module ura_fmt
   logic                               issue_hold;
   logic                               issue_new;
   logic                               accept;
-  logic                               pack_room;
+  logic           [FMT_FILL_BITS-1:0] pack_free;
+  logic                               fetch_fits;
+  logic                               to_hold;
   logic                               pack_slot_open;
   logic                               pack_overflow;
   logic                               slot_overrun;
@@ -69,7 +82,7 @@ module ura_fmt
   // Dispatch handshake
   assign exec_continues = exec_valid_q && !exec_q.word.end_prog;
   assign seq_busy = redirect_q || exec_continues;
-  assign fmt_vc_ready_t1 = !lan_all_down && !hold_valid_q && !seq_busy && pack_room;
+  assign fmt_vc_ready_t1 = !lan_all_down && !hold_valid_q && !seq_busy;
   assign accept = vc_fmt_valid_t1 && fmt_vc_ready_t1;
 
   // Next word
@@ -77,13 +90,38 @@ module ura_fmt
     if (redirect_q) fetch_pc = redirect_pc_q;
     else if (exec_continues) fetch_pc = exec_q.pc + 1'b1;
     else if (hold_valid_q) fetch_pc = hold_pc_q;
-    else fetch_pc = fmt_entry(vc_fmt_chan_t1, lan_all_fec_mode);
+    else fetch_pc = fmt_entry(FORMAT, vc_fmt_chan_t1, lan_all_fec_mode);
   end
-  assign fetch_next = fmt_fetch(fetch_pc);
+  assign fetch_next = fmt_fetch(ROM, fetch_pc);
+
+  // A program starts only when its longest slot fits, and an accepted record
+  // that does not fit waits in the hold register
+  assign fetch_fits = BOUNDS[fetch_pc] <= pack_free;
+
+  // Counts and lengths are worked out at fetch to keep the adds out of t2. A
+  // new record's count comes from the entry word of every channel with that
+  // word fixed, so it does not wait for the ROM read.
+  assign busy_rec   = seq_busy ? exec_rec_q : hold_rec_q;
+  assign busy_count = fmt_count(fetch_next.word, busy_rec);
+
+  fmt_count_val_t [URA_NUM_CHAN-1:0] entry_fec_count;
+  fmt_count_val_t [URA_NUM_CHAN-1:0] entry_nofec_count;
+  for (genvar chan = 0; chan < URA_NUM_CHAN; chan++) begin : g_entry_count
+    assign entry_fec_count[chan] = fmt_count(
+        ROM[fmt_entry(FORMAT, ura_chan_e'(chan), URA_FEC_SSC3)], vc_fmt_rec_t1
+    );
+    assign entry_nofec_count[chan] = fmt_count(
+        ROM[fmt_entry(FORMAT, ura_chan_e'(chan), URA_FEC_NONE)], vc_fmt_rec_t1
+    );
+  end
+  assign entry_count = (lan_all_fec_mode == URA_FEC_SSC3) ? entry_fec_count[vc_fmt_chan_t1]
+                                                          : entry_nofec_count[vc_fmt_chan_t1];
+  assign fetch_count = (seq_busy || hold_valid_q) ? busy_count : entry_count;
 
   assign exec_taken = exec_valid_q && taken;
-  assign issue_hold = !seq_busy && hold_valid_q && pack_room;
-  assign issue_new  = !seq_busy && !hold_valid_q && accept;
+  assign issue_hold = !seq_busy && hold_valid_q && fetch_fits;
+  assign issue_new = !seq_busy && !hold_valid_q && accept && fetch_fits;
+  assign to_hold = accept && (exec_taken || !fetch_fits);
 
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,7 +141,7 @@ module ura_fmt
       redirect_q <= exec_taken;
       redirect_pc_q <= exec_q.word.target;
       exec_valid_q <= !exec_taken && (redirect_q || exec_continues || issue_hold || issue_new);
-      if (exec_taken && accept) begin
+      if (to_hold) begin
         hold_valid_q <= 1'b1;
         hold_pc_q <= fetch_next.pc;
       end else if (issue_hold && !exec_taken) begin
@@ -116,8 +154,10 @@ module ura_fmt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_q <= '0;
+      exec_lens_q <= '0;
     end else begin
       exec_q <= fetch_next;
+      exec_lens_q <= fmt_lens(fetch_next.word, fetch_count);
     end
   end
 
@@ -154,6 +194,9 @@ module ura_fmt
       .rotate(exec_q.rotate),
       .bulk_rotate(exec_q.bulk_rotate),
       .rec(exec_rec_q),
+      .start_len(exec_lens_q.slot_len),
+      .bulk_len(exec_lens_q.bulk_len),
+      .count_nonzero(exec_lens_q.count_nonzero),
       .acc(acc_q),
       .open_slot_len(open_slot_len),
       .fec_mode(lan_all_fec_mode),
@@ -179,7 +222,7 @@ module ura_fmt
       .exec_slot_len(exec_slot_len),
       .exec_slot_image(exec_slot_image),
       .exec_len_bound(exec_len_bound),
-      .pack_room(pack_room),
+      .pack_free(pack_free),
       .pack_slot_open(pack_slot_open),
       .pack_open_slot_len(open_slot_len),
       .pack_overflow(pack_overflow),

@@ -4,8 +4,8 @@
 // slot image at the fill point, after the front flit has left if it is taken
 // in the same cycle. A credit block is reserved by skipping seven bytes where
 // a flit is opened, at most one block waiting in the window, and only if the
-// slot still fits. The room flag tells the sequencer whether the window can
-// take one more slot of the longest length in the ROM next cycle.
+// slot still fits. The free count tells the sequencer how long a slot the
+// window can still take next cycle.
 module ura_fmt_pack
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
@@ -20,7 +20,7 @@ module ura_fmt_pack
     input logic [FMT_FILL_BITS-1:0] exec_slot_len,
     input ura_payload_t exec_slot_image,
     input logic [FMT_FILL_BITS-1:0] exec_len_bound,
-    output logic pack_room,
+    output logic [FMT_FILL_BITS-1:0] pack_free,
     output logic pack_slot_open,
     output logic [FMT_FILL_BITS-1:0] pack_open_slot_len,
     output logic pack_overflow,
@@ -55,7 +55,9 @@ module ura_fmt_pack
   fill_t   fill_after_take;
   fill_t   fill_next;
   fill_t   payload_len;
-  fill_t   room_limit;
+  fill_t   window_len;
+  fill_t   free_take;
+  fill_t   free_keep;
   fill_t   start_pos;
   fill_t   slot_pos;
   fill_t   slot_base_q;
@@ -79,13 +81,14 @@ module ura_fmt_pack
   logic    reserve_start;
   logic    crosses;
   logic    reserve_cross;
-  logic    room_take;
-  logic    room_keep;
+  logic    [FMT_FILL_BITS:0] used_take;
+  logic    [FMT_FILL_BITS:0] used_keep;
   logic    place;
 
   assign payload_len = (lan_all_fec_mode == URA_FEC_SSC3) ? fill_t'(URA_PAYLOAD_FEC_BYTES)
                                                           : fill_t'(URA_PAYLOAD_MAX_BYTES);
-  assign room_limit = 2 * payload_len - fill_t'(FMT_MAX_SLOT_BYTES);
+  assign window_len = (lan_all_fec_mode == URA_FEC_SSC3) ? fill_t'(2 * URA_PAYLOAD_FEC_BYTES)
+                                                         : fill_t'(2 * URA_PAYLOAD_MAX_BYTES);
 
   // Front flit to retry
   assign fmt_rty_valid_t3 = (fill_q != '0) && !(slot_open_q && slot_base_q < payload_len);
@@ -166,11 +169,13 @@ module ura_fmt_pack
   assign pack_slot_open = slot_open_q;
   assign pack_open_slot_len = slot_len_q;
 
-  // Room for one more longest slot next cycle
+  // Free bytes for the next program, with the executing slot at its longest
   assign credit_bound = can_reserve ? CREDIT_SKIP : '0;
-  assign room_keep = {1'b0, fill_q} + exec_len_bound + credit_bound <= {1'b0, room_limit};
-  assign room_take = {1'b0, fill_after_take} + exec_len_bound + credit_bound <= {1'b0, room_limit};
-  assign pack_room = take ? room_take : room_keep;
+  assign used_keep = {1'b0, fill_q} + exec_len_bound + credit_bound;
+  assign used_take = {1'b0, fill_after_take} + exec_len_bound + credit_bound;
+  assign free_keep = (used_keep >= {1'b0, window_len}) ? '0 : window_len - used_keep[FMT_FILL_BITS-1:0];
+  assign free_take = (used_take >= {1'b0, window_len}) ? '0 : window_len - used_take[FMT_FILL_BITS-1:0];
+  assign pack_free = take ? free_take : free_keep;
 
   // Window state
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,4 +1,4 @@
-// Formatter microcode word format and instruction ROM
+// Formatter microcode word format and the two ROM images
 package ura_fmt_rom_pkg;
 
   import ura_pkg::*;
@@ -10,8 +10,9 @@ package ura_fmt_rom_pkg;
   localparam int unsigned FMT_BIT_OFFSET_BITS = 9;
   localparam int unsigned FMT_BYTE_OFFSET_BITS = 6;
   localparam int unsigned FMT_WIDTH_BITS = 6;
-  localparam int unsigned FMT_COUNT_WIDTH_BITS = 3;
-  localparam int unsigned FMT_COUNT_MAX_BITS = 6;
+  localparam int unsigned FMT_COUNT_WIDTH_BITS = 5;
+  localparam int unsigned FMT_COUNT_FIELD_BITS = 16;
+  localparam int unsigned FMT_COUNT_BITS = 6;
   localparam int unsigned FMT_BULK_MAX_BYTES = 52;
   localparam int unsigned FMT_REC_BYTES = URA_REC_BITS / 8;
 
@@ -21,6 +22,13 @@ package ura_fmt_rom_pkg;
   localparam logic [FMT_PC_BITS-1:0] FMT_BASE_NOFEC = 8'h80;
 
   typedef logic [FMT_PC_BITS-1:0] fmt_pc_t;
+  typedef logic [FMT_COUNT_BITS-1:0] fmt_count_t;
+
+  // Format sets
+  typedef enum logic {
+    FMT_SET_DEFAULT = 1'b0,
+    FMT_SET_DENSE   = 1'b1
+  } fmt_set_e;
 
   typedef enum logic [2:0] {
     FMT_OP_NOP     = 3'd0,
@@ -48,8 +56,10 @@ package ura_fmt_rom_pkg;
     logic [3:0]                      slot_type;
     logic [FMT_BYTE_OFFSET_BITS-1:0] len_base;
     logic                            len_add_count;
-    logic [FMT_BYTE_OFFSET_BITS-1:0] count_byte;
+    logic [FMT_BIT_OFFSET_BITS-1:0]  count_bit;
     logic [FMT_COUNT_WIDTH_BITS-1:0] count_width;
+    fmt_count_t                      count_max;
+    logic                            count_branch;
     logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_len;
     logic                            bulk_add_count;
     logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_src;
@@ -64,10 +74,39 @@ package ura_fmt_rom_pkg;
     fmt_pc_t                         target;
   } fmt_word_t;
 
-  // Program addresses inside a half
-  localparam fmt_pc_t FMT_PROG_W_PART = 8'd16;
-  localparam fmt_pc_t FMT_PROG_STRM = 8'd32;
+  // Record bits of a stream chunk
+  localparam int unsigned FMT_STRM_CTRL_BIT = 7 * URA_REC_LANE_BITS;
+  localparam int unsigned FMT_STRM_SOP_BIT = URA_STRM_CHUNK_BYTES * 8;
+  localparam int unsigned FMT_STRM_COUNT_BIT = FMT_STRM_SOP_BIT + 2;
+  localparam int unsigned FMT_STRM_TAIL_BYTE = FMT_BULK_MAX_BYTES;
 
+  // Program addresses inside a half
+  localparam fmt_pc_t FMT_PROG_W_PART = 8'h10;
+  localparam fmt_pc_t FMT_PROG_STRM = 8'h20;
+  localparam fmt_pc_t FMT_PROG_STRM_TEST_FIRST = 8'h21;
+  localparam fmt_pc_t FMT_PROG_STRM_TEST_LAST = 8'h22;
+  localparam fmt_pc_t FMT_PROG_STRM_FULL = 8'h23;
+  localparam fmt_pc_t FMT_PROG_STRM_FIRST = 8'h24;
+  localparam fmt_pc_t FMT_PROG_STRM_LAST = 8'h25;
+  localparam fmt_pc_t FMT_PROG_STRM_TEST_FULL_LONG = 8'h23;
+  localparam fmt_pc_t FMT_PROG_STRM_FULL_SHORT = 8'h24;
+  localparam fmt_pc_t FMT_PROG_STRM_FULL_LONG = 8'h26;
+  localparam fmt_pc_t FMT_PROG_STRM_FIRST_LONG = 8'h28;
+  localparam fmt_pc_t FMT_PROG_STRM_TEST_LAST_LONG = 8'h2A;
+  localparam fmt_pc_t FMT_PROG_STRM_LAST_SHORT = 8'h2B;
+  localparam fmt_pc_t FMT_PROG_STRM_LAST_LONG = 8'h2C;
+  localparam fmt_pc_t FMT_PROG_DENSE_AR = 8'h40;
+  localparam fmt_pc_t FMT_PROG_DENSE_AW = 8'h48;
+  localparam fmt_pc_t FMT_PROG_DENSE_W = 8'h50;
+  localparam fmt_pc_t FMT_PROG_DENSE_B = 8'h58;
+  localparam fmt_pc_t FMT_PROG_DENSE_MSG = 8'h60;
+
+  // Slot codes of the dense set
+  localparam logic [3:0] FMT_SLOT_AR_SHORT = 4'd12;
+  localparam logic [3:0] FMT_SLOT_AW_SHORT = 4'd13;
+
+  // Word builders, taking plain integers so that the programs read as numbers
+  // verilator lint_off UNUSEDSIGNAL  // integer arguments are cut to their field widths
   function automatic fmt_word_t fmt_word_idle();
     fmt_word_t word;
     word = '0;
@@ -75,55 +114,119 @@ package ura_fmt_rom_pkg;
     return word;
   endfunction
 
-  function automatic fmt_word_t fmt_word_slot(
-      logic [3:0] slot_type, logic [FMT_BYTE_OFFSET_BITS-1:0] len,
-      logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_len, logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_dst);
+  function automatic fmt_word_t fmt_word_slot(logic [3:0] slot_type, int unsigned len,
+                                              int unsigned bulk_len, int unsigned bulk_dst);
     fmt_word_t word;
     word = fmt_word_idle();
     word.slot_start = 1'b1;
     word.slot_type = slot_type;
-    word.len_base = len;
-    word.bulk_len = bulk_len;
-    word.bulk_dst = bulk_dst;
+    word.len_base = FMT_BYTE_OFFSET_BITS'(len);
+    word.bulk_len = FMT_BYTE_OFFSET_BITS'(bulk_len);
+    word.bulk_dst = FMT_BYTE_OFFSET_BITS'(bulk_dst);
     return word;
   endfunction
 
-  function automatic fmt_word_t fmt_with_insert(
-      fmt_word_t base, logic [FMT_BIT_OFFSET_BITS-1:0] src_bit,
-      logic [FMT_BIT_OFFSET_BITS-1:0] dst_bit, logic [FMT_WIDTH_BITS:0] width);
+  // Bulk move into a slot opened by an earlier word
+  function automatic fmt_word_t fmt_word_bulk(int unsigned bulk_len, int unsigned bulk_src,
+                                              int unsigned bulk_dst);
+    fmt_word_t word;
+    word = fmt_word_idle();
+    word.bulk_len = FMT_BYTE_OFFSET_BITS'(bulk_len);
+    word.bulk_src = FMT_BYTE_OFFSET_BITS'(bulk_src);
+    word.bulk_dst = FMT_BYTE_OFFSET_BITS'(bulk_dst);
+    return word;
+  endfunction
+
+  function automatic fmt_word_t fmt_with_op(fmt_word_t base, fmt_op_e op, fmt_src_e src,
+                                            int unsigned src_bit, int unsigned width,
+                                            int unsigned imm);
     fmt_word_t word;
     word = base;
-    word.op = FMT_OP_INSERT;
-    word.src = FMT_SRC_REC;
-    word.src_bit = src_bit;
-    word.dst_bit = dst_bit;
-    word.width_m1 = FMT_WIDTH_BITS'(width - 1'b1);
+    word.op = op;
+    word.src = src;
+    word.src_bit = FMT_BIT_OFFSET_BITS'(src_bit);
+    word.width_m1 = FMT_WIDTH_BITS'(width - 1);
+    word.imm = FMT_IMM_BITS'(imm);
     return word;
   endfunction
 
-  // Default programs, identical in both halves because no default slot
-  // reaches the end of a FEC-on payload
-  function automatic fmt_word_t fmt_rom_word(fmt_pc_t pc);
+  function automatic fmt_word_t fmt_with_insert(fmt_word_t base, int unsigned src_bit,
+                                                int unsigned dst_bit, int unsigned width);
     fmt_word_t word;
-    fmt_pc_t   offset;
-    fmt_pc_t   base;
-    base   = {pc[FMT_PC_BITS-1], {(FMT_PC_BITS - 1) {1'b0}}};
-    offset = pc - base;
-    word   = fmt_word_idle();
+    word = fmt_with_op(base, FMT_OP_INSERT, FMT_SRC_REC, src_bit, width, 0);
+    word.dst_bit = FMT_BIT_OFFSET_BITS'(dst_bit);
+    return word;
+  endfunction
+
+  function automatic fmt_word_t fmt_with_value_insert(
+      fmt_word_t base, fmt_src_e src, int unsigned dst_bit, int unsigned width, int unsigned imm);
+    fmt_word_t word;
+    word = fmt_with_op(base, FMT_OP_INSERT, src, 0, width, imm);
+    word.dst_bit = FMT_BIT_OFFSET_BITS'(dst_bit);
+    return word;
+  endfunction
+
+  function automatic fmt_word_t fmt_with_branch(fmt_word_t base, fmt_src_e src,
+                                                int unsigned src_bit, int unsigned width,
+                                                fmt_cond_e cond, int unsigned imm, fmt_pc_t target);
+    fmt_word_t word;
+    word = fmt_with_op(base, FMT_OP_BRANCH, src, src_bit, width, imm);
+    word.cond = cond;
+    word.target = target;
+    return word;
+  endfunction
+
+  function automatic fmt_word_t fmt_with_count(fmt_word_t base, int unsigned count_bit,
+                                               int unsigned count_width, int unsigned count_max,
+                                               logic add_len, logic add_bulk);
+    fmt_word_t word;
+    word = base;
+    word.count_bit = FMT_BIT_OFFSET_BITS'(count_bit);
+    word.count_width = FMT_COUNT_WIDTH_BITS'(count_width);
+    word.count_max = fmt_count_t'(count_max);
+    word.len_add_count = add_len;
+    word.bulk_add_count = add_bulk;
+    return word;
+  endfunction
+
+  function automatic fmt_word_t fmt_with_count_branch(fmt_word_t base, int unsigned count_bit,
+                                                      int unsigned count_width, fmt_pc_t target);
+    fmt_word_t word;
+    word = fmt_with_count(base, count_bit, count_width, 0, 1'b0, 1'b0);
+    word.count_branch = 1'b1;
+    word.target = target;
+    return word;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic fmt_word_t fmt_continue(fmt_word_t base);
+    fmt_word_t word;
+    word = base;
+    word.end_prog = 1'b0;
+    return word;
+  endfunction
+
+  // Default AXI and message programs, identical in both halves
+  function automatic fmt_word_t fmt_axi_word(fmt_pc_t offset, fmt_pc_t base);
+    fmt_word_t word;
     case (offset)
       fmt_pc_t'(URA_CHAN_AR):
       word = fmt_with_insert(fmt_word_slot(URA_SLOT_AR, 14, 8, 1), 64, 72, 37);
       fmt_pc_t'(URA_CHAN_AW):
       word = fmt_with_insert(fmt_word_slot(URA_SLOT_AW, 14, 8, 1), 64, 72, 37);
-      fmt_pc_t'(URA_CHAN_W): begin
-        word          = fmt_word_slot(URA_SLOT_W_FULL, 18, 17, 1);
-        word.op       = FMT_OP_BRANCH;
-        word.src      = FMT_SRC_REC;
-        word.cond     = FMT_COND_NE;
-        word.src_bit  = 9'd129;
-        word.width_m1 = 6'd15;
-        word.target   = base + FMT_PROG_W_PART;
-      end
+      fmt_pc_t'(URA_CHAN_W):
+      word = fmt_with_branch(
+          fmt_word_slot(
+              URA_SLOT_W_FULL, 18, 17, 1
+          ),
+          FMT_SRC_REC,
+          129,
+          16,
+          FMT_COND_NE,
+          0,
+          base + FMT_PROG_W_PART
+      );
       fmt_pc_t'(URA_CHAN_R):
       word = fmt_with_insert(fmt_word_slot(URA_SLOT_R, 18, 16, 2), 128, 4, 11);
       fmt_pc_t'(URA_CHAN_B): word = fmt_with_insert(fmt_word_slot(URA_SLOT_B, 2, 0, 0), 0, 4, 10);
@@ -135,95 +238,408 @@ package ura_fmt_rom_pkg;
     return word;
   endfunction
 
-  // Stream records land on a reserved entry that ends without a slot
-  function automatic fmt_pc_t fmt_entry(ura_chan_e chan, ura_fec_e fec_mode);
+  // Stream chunks with FEC on. The middle chunk falls through, the others
+  // are found by two compares behind it.
+  function automatic fmt_word_t fmt_strm_fec_word(fmt_pc_t offset, fmt_pc_t base);
+    int unsigned payload;
+    fmt_word_t   word;
+    payload = URA_PAYLOAD_FEC_BYTES;
+    case (offset)
+      FMT_PROG_STRM:
+      word = fmt_with_branch(
+          fmt_word_slot(
+              URA_SLOT_STRM_MID, payload, payload - 1, 1
+          ),
+          FMT_SRC_REC,
+          FMT_STRM_SOP_BIT,
+          8,
+          FMT_COND_NE,
+          0,
+          base + FMT_PROG_STRM_TEST_FIRST
+      );
+      FMT_PROG_STRM_TEST_FIRST:
+      word = fmt_continue(
+          fmt_with_branch(
+              fmt_word_idle(),
+              FMT_SRC_REC,
+              FMT_STRM_SOP_BIT,
+              14,
+              FMT_COND_EQ,
+              1,
+              base + FMT_PROG_STRM_FIRST)
+      );
+      FMT_PROG_STRM_TEST_LAST:
+      word = fmt_continue(
+          fmt_with_branch(
+              fmt_word_idle(),
+              FMT_SRC_REC,
+              FMT_STRM_SOP_BIT,
+              2,
+              FMT_COND_EQ,
+              2,
+              base + FMT_PROG_STRM_LAST)
+      );
+      FMT_PROG_STRM_FULL:
+      word = fmt_with_count(
+          fmt_with_insert(
+              fmt_word_slot(URA_SLOT_STRM_JOIN, 4, 0, 4), FMT_STRM_CTRL_BIT, 4, 22
+          ),
+          FMT_STRM_COUNT_BIT,
+          6,
+          payload - 4,
+          1'b1,
+          1'b1
+      );
+      FMT_PROG_STRM_FIRST:
+      word = fmt_with_insert(fmt_word_slot(URA_SLOT_STRM_FIRST, payload, payload - 2, 2),
+                             FMT_STRM_CTRL_BIT, 4, 9);
+      FMT_PROG_STRM_LAST:
+      word = fmt_with_count(
+          fmt_with_insert(
+              fmt_word_slot(URA_SLOT_STRM_LAST, 3, 0, 3), FMT_STRM_CTRL_BIT, 4, 16
+          ),
+          FMT_STRM_COUNT_BIT,
+          6,
+          payload - 3,
+          1'b1,
+          1'b1
+      );
+      default: word = fmt_axi_word(offset, base);
+    endcase
+    return word;
+  endfunction
+
+  // Stream chunks with FEC off. Chunks of more than 52 bytes need a second
+  // word for the bytes the bulk mover cannot reach, and the middle chunk
+  // word needs its field op for them, so it tests the control byte through
+  // its count instead of a compare.
+  function automatic fmt_word_t fmt_strm_nofec_word(fmt_pc_t offset, fmt_pc_t base);
+    int unsigned payload;
+    int unsigned tail;
+    fmt_word_t   word;
+    payload = URA_PAYLOAD_MAX_BYTES;
+    tail    = FMT_STRM_TAIL_BYTE;
+    case (offset)
+      FMT_PROG_STRM:
+      word = fmt_with_count_branch(
+          fmt_with_insert(
+              fmt_word_slot(URA_SLOT_STRM_MID, payload, tail, 1), 8 * tail, 8 * (tail + 1), 40
+          ),
+          FMT_STRM_SOP_BIT,
+          8,
+          base + FMT_PROG_STRM_TEST_FIRST
+      );
+      FMT_PROG_STRM_TEST_FIRST:
+      word = fmt_continue(
+          fmt_with_branch(
+              fmt_word_idle(),
+              FMT_SRC_REC,
+              FMT_STRM_SOP_BIT,
+              14,
+              FMT_COND_EQ,
+              1,
+              base + FMT_PROG_STRM_FIRST_LONG)
+      );
+      FMT_PROG_STRM_TEST_LAST:
+      word = fmt_continue(
+          fmt_with_branch(
+              fmt_word_idle(),
+              FMT_SRC_REC,
+              FMT_STRM_SOP_BIT,
+              2,
+              FMT_COND_EQ,
+              2,
+              base + FMT_PROG_STRM_TEST_LAST_LONG)
+      );
+
+      // Counts of 52 to 55 take the long programs, where the low two count
+      // bits give the bytes past the bulk move
+      FMT_PROG_STRM_TEST_FULL_LONG:
+      word = fmt_continue(
+          fmt_with_branch(
+              fmt_word_idle(),
+              FMT_SRC_REC,
+              FMT_STRM_COUNT_BIT + 2,
+              4,
+              FMT_COND_EQ,
+              tail / 4,
+              base + FMT_PROG_STRM_FULL_LONG)
+      );
+      FMT_PROG_STRM_FULL_SHORT:
+      word = fmt_with_count(
+          fmt_with_insert(
+              fmt_word_slot(URA_SLOT_STRM_JOIN, 4, 0, 4), FMT_STRM_CTRL_BIT, 4, 22
+          ),
+          FMT_STRM_COUNT_BIT,
+          6,
+          tail,
+          1'b1,
+          1'b1
+      );
+      FMT_PROG_STRM_FULL_LONG:
+      word = fmt_continue(
+          fmt_with_count(
+              fmt_with_insert(
+                  fmt_word_slot(URA_SLOT_STRM_JOIN, 4 + tail, tail, 4), FMT_STRM_CTRL_BIT, 4, 22
+              ),
+              FMT_STRM_COUNT_BIT,
+              2,
+              payload - 4 - tail,
+              1'b1,
+              1'b0)
+      );
+      FMT_PROG_STRM_FULL_LONG + 1:
+      word = fmt_with_count(fmt_word_bulk(0, tail, 4 + tail), FMT_STRM_COUNT_BIT, 2,
+                            payload - 4 - tail, 1'b0, 1'b1);
+      FMT_PROG_STRM_FIRST_LONG:
+      word = fmt_continue(
+          fmt_with_insert(
+              fmt_word_slot(URA_SLOT_STRM_FIRST, payload, tail, 2), FMT_STRM_CTRL_BIT, 4, 9)
+      );
+      FMT_PROG_STRM_FIRST_LONG + 1:
+      word = fmt_with_insert(fmt_word_idle(), 8 * tail, 8 * (tail + 2), 32);
+      FMT_PROG_STRM_TEST_LAST_LONG:
+      word = fmt_continue(
+          fmt_with_branch(
+              fmt_word_idle(),
+              FMT_SRC_REC,
+              FMT_STRM_COUNT_BIT + 2,
+              4,
+              FMT_COND_EQ,
+              tail / 4,
+              base + FMT_PROG_STRM_LAST_LONG)
+      );
+      FMT_PROG_STRM_LAST_SHORT:
+      word = fmt_with_count(
+          fmt_with_insert(
+              fmt_word_slot(URA_SLOT_STRM_LAST, 3, 0, 3), FMT_STRM_CTRL_BIT, 4, 16
+          ),
+          FMT_STRM_COUNT_BIT,
+          6,
+          tail,
+          1'b1,
+          1'b1
+      );
+      FMT_PROG_STRM_LAST_LONG:
+      word = fmt_continue(
+          fmt_with_count(
+              fmt_with_insert(
+                  fmt_word_slot(URA_SLOT_STRM_LAST, 3 + tail, tail, 3), FMT_STRM_CTRL_BIT, 4, 16
+              ),
+              FMT_STRM_COUNT_BIT,
+              2,
+              payload - 3 - tail,
+              1'b1,
+              1'b0)
+      );
+      FMT_PROG_STRM_LAST_LONG + 1:
+      word = fmt_with_count(fmt_word_bulk(0, tail, 3 + tail), FMT_STRM_COUNT_BIT, 2,
+                            payload - 3 - tail, 1'b0, 1'b1);
+      default: word = fmt_axi_word(offset, base);
+    endcase
+    return word;
+  endfunction
+
+  // Dense set: short AR and AW slots, a 17-byte W slot, B built in the
+  // accumulator and a message slot whose length bits come from an immediate
+  function automatic fmt_word_t fmt_dense_word(fmt_pc_t offset, fmt_pc_t base, ura_fec_e fec_mode);
+    fmt_word_t word;
+    logic [3:0] short_type;
+    logic [3:0] long_type;
+    fmt_pc_t entry;
+    short_type = (offset < FMT_PROG_DENSE_AW) ? FMT_SLOT_AR_SHORT : FMT_SLOT_AW_SHORT;
+    long_type = (offset < FMT_PROG_DENSE_AW) ? 4'(URA_SLOT_AR) : 4'(URA_SLOT_AW);
+    entry = (offset < FMT_PROG_DENSE_AW) ? FMT_PROG_DENSE_AR : FMT_PROG_DENSE_AW;
+    case (offset)
+
+      // Short form when address bits 63:32, qos and region are all zero
+      FMT_PROG_DENSE_AR, FMT_PROG_DENSE_AW:
+      word = fmt_continue(fmt_with_op(fmt_word_idle(), FMT_OP_EXTRACT, FMT_SRC_REC, 32, 32, 0));
+      FMT_PROG_DENSE_AR + 1, FMT_PROG_DENSE_AW + 1:
+      word = fmt_continue(fmt_with_op(fmt_word_idle(), FMT_OP_ADD, FMT_SRC_REC, 64 + 29, 8, 0));
+      FMT_PROG_DENSE_AR + 2, FMT_PROG_DENSE_AW + 2:
+      word = fmt_continue(fmt_with_branch(fmt_word_idle(), FMT_SRC_ACC, 0, 33, FMT_COND_NE, 0,
+                                          base + entry + 8'd4));
+      FMT_PROG_DENSE_AR + 3, FMT_PROG_DENSE_AW + 3:
+      word = fmt_with_insert(fmt_word_slot(short_type, 9, 4, 5), 64, 4, 29);
+      FMT_PROG_DENSE_AR + 4, FMT_PROG_DENSE_AW + 4:
+      word = fmt_with_insert(fmt_word_slot(long_type, 14, 8, 1), 64, 72, 37);
+
+      // W with all strobes, last beside the type nibble
+      FMT_PROG_DENSE_W:
+      word = fmt_with_count_branch(
+          fmt_with_insert(
+              fmt_word_slot(URA_SLOT_W_FULL, 17, 16, 1), 128, 4, 1
+          ),
+          129,
+          16,
+          base + FMT_PROG_W_PART
+      );
+
+      FMT_PROG_DENSE_B:
+      word = fmt_continue(fmt_with_op(fmt_word_idle(), FMT_OP_EXTRACT, FMT_SRC_REC, 0, 64, 0));
+      FMT_PROG_DENSE_B + 1:
+      word = fmt_continue(fmt_with_op(fmt_word_idle(), FMT_OP_MASK, FMT_SRC_IMM, 0, 16, 'h3FF));
+      FMT_PROG_DENSE_B + 2:
+      word = fmt_with_value_insert(fmt_word_slot(URA_SLOT_B, 2, 0, 0), FMT_SRC_ACC, 4, 10, 0);
+
+      // Message with 4 or 8 data bytes, the length extension at bits 6:4
+      FMT_PROG_DENSE_MSG:
+      word = fmt_with_branch(
+          fmt_word_slot(
+              URA_SLOT_MSG, 5, 4, 1
+          ),
+          FMT_SRC_REC,
+          32,
+          32,
+          FMT_COND_NE,
+          0,
+          base + FMT_PROG_DENSE_MSG + 1
+      );
+      FMT_PROG_DENSE_MSG + 1:
+      word = fmt_with_value_insert(fmt_word_slot(URA_SLOT_MSG, 9, 8, 1), FMT_SRC_IMM, 4, 3, 4);
+
+      default:
+      word = (fec_mode == URA_FEC_SSC3) ? fmt_strm_fec_word(offset, base) :
+          fmt_strm_nofec_word(offset, base);
+    endcase
+    return word;
+  endfunction
+
+  function automatic fmt_word_t fmt_rom_word(fmt_set_e set, fmt_pc_t pc);
+    fmt_pc_t  base;
+    fmt_pc_t  offset;
+    ura_fec_e fec_mode;
+    base     = {pc[FMT_PC_BITS-1], {(FMT_PC_BITS - 1) {1'b0}}};
+    offset   = pc - base;
+    fec_mode = pc[FMT_PC_BITS-1] ? URA_FEC_NONE : URA_FEC_SSC3;
+    if (set == FMT_SET_DENSE) return fmt_dense_word(offset, base, fec_mode);
+    if (fec_mode == URA_FEC_SSC3) return fmt_strm_fec_word(offset, base);
+    return fmt_strm_nofec_word(offset, base);
+  endfunction
+
+  function automatic fmt_pc_t fmt_entry(fmt_set_e set, ura_chan_e chan, ura_fec_e fec_mode);
     fmt_pc_t base;
     base = (fec_mode == URA_FEC_SSC3) ? FMT_BASE_FEC : FMT_BASE_NOFEC;
     if (chan == URA_CHAN_STRM) return base + FMT_PROG_STRM;
+    if (set == FMT_SET_DENSE) begin
+      case (chan)
+        URA_CHAN_AR:  return base + FMT_PROG_DENSE_AR;
+        URA_CHAN_AW:  return base + FMT_PROG_DENSE_AW;
+        URA_CHAN_W:   return base + FMT_PROG_DENSE_W;
+        URA_CHAN_B:   return base + FMT_PROG_DENSE_B;
+        URA_CHAN_MSG: return base + FMT_PROG_DENSE_MSG;
+        default:      return base + fmt_pc_t'(chan);
+      endcase
+    end
     return base + fmt_pc_t'(chan);
   endfunction
 
   typedef fmt_word_t [FMT_ROM_WORDS-1:0] fmt_rom_t;
 
-  function automatic fmt_rom_t fmt_rom_build();
+  function automatic fmt_rom_t fmt_rom_build(fmt_set_e set);
     fmt_rom_t rom;
-    for (int pc = 0; pc < FMT_ROM_WORDS; pc++) rom[pc] = fmt_rom_word(fmt_pc_t'(pc));
+    for (int pc = 0; pc < FMT_ROM_WORDS; pc++) rom[pc] = fmt_rom_word(set, fmt_pc_t'(pc));
     return rom;
   endfunction
 
-  localparam fmt_rom_t FMT_ROM = fmt_rom_build();
+  localparam fmt_rom_t FMT_ROM_DEFAULT = fmt_rom_build(FMT_SET_DEFAULT);
+  localparam fmt_rom_t FMT_ROM_DENSE = fmt_rom_build(FMT_SET_DENSE);
 
-  // Largest count a word can add to a length
-  function automatic int unsigned fmt_count_max(logic [FMT_COUNT_WIDTH_BITS-1:0] count_width);
-    return (1 << count_width) - 1;
+  function automatic fmt_rom_t fmt_rom(fmt_set_e set);
+    return (set == FMT_SET_DENSE) ? FMT_ROM_DENSE : FMT_ROM_DEFAULT;
   endfunction
 
+  // Largest count a word can add to a length, after saturation
   // verilator lint_off UNUSEDSIGNAL  // length helpers read a few fields of the word
+  function automatic int unsigned fmt_count_max(fmt_word_t word);
+    int unsigned field_max;
+    if (word.count_width == '0) return 0;
+    field_max = (int'(word.count_width) >= FMT_COUNT_BITS) ? (1 << FMT_COUNT_BITS) - 1
+                                                    : (1 << word.count_width) - 1;
+    return (int'(word.count_max) < field_max) ? int'(word.count_max) : field_max;
+  endfunction
+
   function automatic int unsigned fmt_len_max(fmt_word_t word);
-    return int'(word.len_base) + (word.len_add_count ? fmt_count_max(word.count_width) : 0);
+    return int'(word.len_base) + (word.len_add_count ? fmt_count_max(word) : 0);
   endfunction
 
   function automatic int unsigned fmt_bulk_max(fmt_word_t word);
-    return int'(word.bulk_len) + (word.bulk_add_count ? fmt_count_max(word.count_width) : 0);
+    return int'(word.bulk_len) + (word.bulk_add_count ? fmt_count_max(word) : 0);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Longest slot any program can open, for the window room check
-  function automatic int unsigned fmt_rom_max_slot();
-    int unsigned longest;
-    fmt_word_t   word;
-    longest = 0;
-    for (int pc = 0; pc < FMT_ROM_WORDS; pc++) begin
-      word = FMT_ROM[pc];
-      if (word.slot_start && fmt_len_max(word) > longest) longest = fmt_len_max(word);
-    end
-    return longest;
-  endfunction
-
   // Number of ROM words that could write past one payload or leave their half
-  function automatic int unsigned fmt_rom_faults();
+  function automatic int unsigned fmt_rom_faults(fmt_rom_t rom);
     int unsigned faults;
     int unsigned payload;
     int unsigned limit;
     fmt_word_t   word;
     faults = 0;
     for (int pc = 0; pc < FMT_ROM_WORDS; pc++) begin
-      word    = FMT_ROM[pc];
+      word    = rom[pc];
       payload = (pc < FMT_HALF_WORDS) ? URA_PAYLOAD_FEC_BYTES : URA_PAYLOAD_MAX_BYTES;
       limit   = word.slot_start ? fmt_len_max(word) : payload;
       if (word.slot_start && (word.len_base == 0 || fmt_len_max(word) > payload)) faults++;
       if (fmt_bulk_max(word) > FMT_BULK_MAX_BYTES) faults++;
       if (fmt_bulk_max(word) != 0 && int'(word.bulk_dst) + fmt_bulk_max(word) > limit) faults++;
       if (int'(word.bulk_src) + fmt_bulk_max(word) > FMT_REC_BYTES) faults++;
-      if (int'(word.count_byte) + 1 > FMT_REC_BYTES || int'(word.count_width) > FMT_COUNT_MAX_BITS)
+      if (int'(word.count_width) > FMT_COUNT_FIELD_BITS ||
+          int'(word.count_bit) + int'(word.count_width) > URA_REC_BITS)
         faults++;
       if (word.op == FMT_OP_INSERT && int'(word.dst_bit) + int'(word.width_m1) + 1 > 8 * limit)
         faults++;
       if (word.src == FMT_SRC_REC && word.op != FMT_OP_NOP &&
           int'(word.src_bit) + int'(word.width_m1) + 1 > URA_REC_BITS)
         faults++;
-      if (word.op == FMT_OP_BRANCH && word.target[FMT_PC_BITS-1] != pc[FMT_PC_BITS-1]) faults++;
+      if ((word.op == FMT_OP_BRANCH || word.count_branch) &&
+          word.target[FMT_PC_BITS-1] != pc[FMT_PC_BITS-1])
+        faults++;
       if (!word.end_prog && pc % FMT_HALF_WORDS == FMT_HALF_WORDS - 1) faults++;
     end
     return faults;
   endfunction
 
-  localparam int unsigned FMT_MAX_SLOT_BYTES = fmt_rom_max_slot();
-
   // Fetched word with the shift amounts folded in at fetch time
   localparam int unsigned FMT_FILL_BITS = 7;
+
+  typedef logic [FMT_FILL_BITS-1:0] fmt_len_t;
+  typedef fmt_len_t [FMT_ROM_WORDS-1:0] fmt_bounds_t;
+
+  // Longest slot that the program from each address can still open, found by
+  // following end flags and branch targets until nothing changes
+  function automatic fmt_bounds_t fmt_rom_bounds(fmt_rom_t rom);
+    fmt_bounds_t bounds;
+    fmt_word_t   word;
+    fmt_len_t    bound;
+    for (int pc = 0; pc < FMT_ROM_WORDS; pc++) bounds[pc] = '0;
+    for (int pass = 0; pass < FMT_HALF_WORDS; pass++) begin
+      for (int pc = 0; pc < FMT_ROM_WORDS; pc++) begin
+        word  = rom[pc];
+        bound = word.slot_start ? fmt_len_t'(fmt_len_max(word)) : '0;
+        if (!word.end_prog && bounds[(pc+1)%FMT_ROM_WORDS] > bound) begin
+          bound = bounds[(pc+1)%FMT_ROM_WORDS];
+        end
+        if ((word.op == FMT_OP_BRANCH || word.count_branch) && bounds[word.target] > bound) begin
+          bound = bounds[word.target];
+        end
+        bounds[pc] = bound;
+      end
+    end
+    return bounds;
+  endfunction
 
   typedef struct packed {
     fmt_word_t                       word;
     fmt_pc_t                         pc;
     logic [FMT_BIT_OFFSET_BITS-1:0]  rotate;
     logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_rotate;
-    logic [FMT_FILL_BITS-1:0]        len_bound;
+    fmt_len_t                        len_bound;
   } fmt_fetch_t;
 
-  function automatic fmt_fetch_t fmt_fetch(fmt_pc_t pc);
+  function automatic fmt_fetch_t fmt_fetch(fmt_rom_t rom, fmt_pc_t pc);
     fmt_fetch_t fetch;
-    fetch.word = FMT_ROM[pc];
+    fetch.word = rom[pc];
     fetch.pc   = pc;
     if (fetch.word.src == FMT_SRC_REC) begin
       fetch.rotate = (fetch.word.op == FMT_OP_INSERT) ? fetch.word.dst_bit - fetch.word.src_bit
@@ -235,5 +651,45 @@ package ura_fmt_rom_pkg;
     fetch.len_bound   = fetch.word.slot_start ? FMT_FILL_BITS'(fmt_len_max(fetch.word)) : '0;
     return fetch;
   endfunction
+
+  // Count of a word, taken from the record that the word will execute on
+  typedef struct packed {
+    fmt_count_t count;
+    logic       nonzero;
+  } fmt_count_val_t;
+
+  // verilator lint_off UNUSEDSIGNAL  // only the count fields of the word are read
+  function automatic fmt_count_val_t fmt_count(fmt_word_t word, ura_rec_image_t rec);
+    fmt_count_val_t                            result;
+    logic           [FMT_COUNT_FIELD_BITS-1:0] field;
+    field = '0;
+    for (int bit_index = 0; bit_index < FMT_COUNT_FIELD_BITS; bit_index++) begin
+      if (bit_index < int'(word.count_width))
+        field[bit_index] = rec[int'(word.count_bit)+bit_index];
+    end
+    result.nonzero = (field != '0);
+    result.count = (field > FMT_COUNT_FIELD_BITS'(word.count_max)) ? word.count_max
+                                                                   : fmt_count_t'(field);
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Slot and bulk lengths of a word with its count added, ready for execute
+  typedef struct packed {
+    fmt_len_t slot_len;
+    fmt_len_t bulk_len;
+    logic     count_nonzero;
+  } fmt_lens_t;
+
+  // verilator lint_off UNUSEDSIGNAL  // only the length fields of the word are read
+  function automatic fmt_lens_t fmt_lens(fmt_word_t word, fmt_count_val_t count);
+    fmt_lens_t lens;
+    lens.slot_len = fmt_len_t'(word.len_base) + (word.len_add_count ? fmt_len_t'(count.count) : '0);
+    lens.bulk_len = fmt_len_t'(word.bulk_len) +
+        (word.bulk_add_count ? fmt_len_t'(count.count) : '0);
+    lens.count_nonzero = count.nonzero;
+    return lens;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage

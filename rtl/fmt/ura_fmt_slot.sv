@@ -15,6 +15,9 @@ module ura_fmt_slot
     input logic [FMT_BIT_OFFSET_BITS-1:0] rotate,
     input logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_rotate,
     input ura_rec_image_t rec,
+    input fmt_len_t start_len,
+    input fmt_len_t bulk_len,
+    input logic count_nonzero,
     input logic [FMT_ACC_BITS-1:0] acc,
     input logic [FMT_FILL_BITS-1:0] open_slot_len,
     input ura_fec_e fec_mode,
@@ -28,9 +31,6 @@ module ura_fmt_slot
   localparam int unsigned SLOT_BYTES = URA_PAYLOAD_MAX_BYTES;
   localparam int unsigned SLOT_BITS = URA_PAYLOAD_BITS;
 
-  logic [                  7:0] count_byte;
-  logic [    FMT_FILL_BITS-1:0] count;
-  logic [    FMT_FILL_BITS-1:0] bulk_len;
   logic [    FMT_FILL_BITS-1:0] payload_len;
   logic [     URA_REC_BITS-1:0] rotate_in;
   // verilator lint_off UNUSEDSIGNAL  // record bits past the slot are dropped
@@ -48,18 +48,8 @@ module ura_fmt_slot
   logic [        SLOT_BITS-1:0] slot_mask;
   logic                         equal;
 
-  // Record count for lengths
-  assign count_byte = rec[8*word.count_byte+:8];
-  always_comb begin
-    count = '0;
-    for (int bit_index = 0; bit_index < FMT_COUNT_MAX_BITS; bit_index++) begin
-      if (bit_index < int'(word.count_width)) count[bit_index] = count_byte[bit_index];
-    end
-  end
-
-  assign slot_len = word.slot_start ? word.len_base + (word.len_add_count ? count : '0)
-                                    : open_slot_len;
-  assign bulk_len = FMT_FILL_BITS'(word.bulk_len) + (word.bulk_add_count ? count : '0);
+  // Lengths
+  assign slot_len = word.slot_start ? start_len : open_slot_len;
   assign payload_len = (fec_mode == URA_FEC_SSC3) ? FMT_FILL_BITS'(URA_PAYLOAD_FEC_BYTES)
                                                   : FMT_FILL_BITS'(URA_PAYLOAD_MAX_BYTES);
 
@@ -77,7 +67,8 @@ module ura_fmt_slot
   assign width_mask = {FMT_ACC_BITS{1'b1}} >> (FMT_WIDTH_BITS'(FMT_ACC_BITS - 1) - word.width_m1);
   assign value = rotated[FMT_ACC_BITS-1:0] & width_mask;
   assign equal = (value == (FMT_ACC_BITS'(word.imm) & width_mask));
-  assign taken = (word.op == FMT_OP_BRANCH) && ((word.cond == FMT_COND_NE) ? !equal : equal);
+  assign taken = ((word.op == FMT_OP_BRANCH) && ((word.cond == FMT_COND_NE) ? !equal : equal)) ||
+                 (word.count_branch && count_nonzero);
 
   always_comb begin
     case (word.op)

@@ -10,6 +10,10 @@ module tb_fmt;
     KIND_R,
     KIND_B,
     KIND_MSG,
+    KIND_STRM_FIRST,
+    KIND_STRM_MID,
+    KIND_STRM_LAST,
+    KIND_STRM_FULL,
     KIND_COUNT
   } kind_e;
 
@@ -21,9 +25,20 @@ module tb_fmt;
     TAKE_WHEN_FULL
   } take_mode_e;
 
+  typedef enum int {
+    MSG_RANDOM,
+    MSG_LONG,
+    MSG_SHORT
+  } msg_form_e;
+
   typedef byte unsigned bytes_t[];
 
-  localparam int unsigned MAX_CYCLES = 400000;
+  localparam int unsigned MAX_CYCLES = 600000;
+  localparam int unsigned ALL_KINDS = (1 << KIND_COUNT) - 1;
+  localparam int unsigned STRM_KINDS = (1 << KIND_STRM_FIRST) | (1 << KIND_STRM_MID) |
+      (1 << KIND_STRM_LAST) | (1 << KIND_STRM_FULL);
+  localparam int unsigned OFFSET_KINDS = 5;
+  localparam int unsigned NUM_SETS = 2;
 
   logic clk;
   logic rst_n;
@@ -38,7 +53,28 @@ module tb_fmt;
   logic rty_fmt_credit_due;
   ura_fec_e lan_all_fec_mode;
   logic lan_all_down;
-  ura_fmt_evt_t fmt_csr_evt;
+
+  // One formatter per format set, the other one held down
+  bit dense;
+  logic default_down;
+  logic dense_down;
+  logic default_ready;
+  logic dense_ready;
+  logic default_valid;
+  logic dense_valid;
+  ura_payload_t default_payload;
+  ura_payload_t dense_payload;
+  logic default_credit;
+  logic dense_credit;
+  ura_fmt_evt_t default_evt;
+  ura_fmt_evt_t dense_evt;
+
+  assign default_down = lan_all_down || dense;
+  assign dense_down = lan_all_down || !dense;
+  assign fmt_vc_ready_t1 = dense ? dense_ready : default_ready;
+  assign fmt_rty_valid_t3 = dense ? dense_valid : default_valid;
+  assign fmt_rty_payload_t3 = dense ? dense_payload : default_payload;
+  assign fmt_rty_credit_t3 = dense ? dense_credit : default_credit;
 
   ura_fmt dut (
       .clk(clk),
@@ -46,22 +82,44 @@ module tb_fmt;
       .vc_fmt_valid_t1(vc_fmt_valid_t1),
       .vc_fmt_chan_t1(vc_fmt_chan_t1),
       .vc_fmt_rec_t1(vc_fmt_rec_t1),
-      .fmt_vc_ready_t1(fmt_vc_ready_t1),
-      .fmt_rty_valid_t3(fmt_rty_valid_t3),
-      .fmt_rty_payload_t3(fmt_rty_payload_t3),
-      .fmt_rty_credit_t3(fmt_rty_credit_t3),
+      .fmt_vc_ready_t1(default_ready),
+      .fmt_rty_valid_t3(default_valid),
+      .fmt_rty_payload_t3(default_payload),
+      .fmt_rty_credit_t3(default_credit),
       .rty_fmt_take_t3(rty_fmt_take_t3),
       .rty_fmt_credit_due(rty_fmt_credit_due),
       .lan_all_fec_mode(lan_all_fec_mode),
-      .lan_all_down(lan_all_down),
-      .fmt_csr_evt(fmt_csr_evt)
+      .lan_all_down(default_down),
+      .fmt_csr_evt(default_evt)
   );
 
-  // Execute stage on its own, for the field ops the default programs do not use
+  ura_fmt #(
+      .FORMAT(ura_fmt_rom_pkg::FMT_SET_DENSE)
+  ) dut_dense (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vc_fmt_valid_t1(vc_fmt_valid_t1),
+      .vc_fmt_chan_t1(vc_fmt_chan_t1),
+      .vc_fmt_rec_t1(vc_fmt_rec_t1),
+      .fmt_vc_ready_t1(dense_ready),
+      .fmt_rty_valid_t3(dense_valid),
+      .fmt_rty_payload_t3(dense_payload),
+      .fmt_rty_credit_t3(dense_credit),
+      .rty_fmt_take_t3(rty_fmt_take_t3),
+      .rty_fmt_credit_due(rty_fmt_credit_due),
+      .lan_all_fec_mode(lan_all_fec_mode),
+      .lan_all_down(dense_down),
+      .fmt_csr_evt(dense_evt)
+  );
+
+  // Execute stage on its own, for the field ops the programs do not reach
   ura_fmt_rom_pkg::fmt_word_t unit_word;
   logic [8:0] unit_rotate;
   logic [5:0] unit_bulk_rotate;
   ura_rec_image_t unit_rec;
+  logic [6:0] unit_start_len;
+  logic [6:0] unit_bulk_len;
+  logic unit_count_nonzero;
   logic [63:0] unit_acc;
   logic [6:0] unit_open_len;
   ura_fec_e unit_fec;
@@ -76,6 +134,9 @@ module tb_fmt;
       .rotate(unit_rotate),
       .bulk_rotate(unit_bulk_rotate),
       .rec(unit_rec),
+      .start_len(unit_start_len),
+      .bulk_len(unit_bulk_len),
+      .count_nonzero(unit_count_nonzero),
       .acc(unit_acc),
       .open_slot_len(unit_open_len),
       .fec_mode(unit_fec),
@@ -100,6 +161,8 @@ module tb_fmt;
   int unsigned stim_valid_pct;
   int unsigned stim_kind_mask;
   bit stim_junk;
+  bit force_count;
+  msg_form_e msg_form;
   take_mode_e take_mode;
   int unsigned take_pct;
   int unsigned take_period;
@@ -110,10 +173,13 @@ module tb_fmt;
   // Scoreboard
   byte unsigned expected_bytes[$];
   kind_e expected_kinds[$];
+  int unsigned expected_lens[$];
   int unsigned slot_left;
   kind_e slot_kind;
+  int unsigned slot_len;
   int unsigned slot_offset;
   kind_e pending_kind;
+  int unsigned pending_len;
 
   // Counters and coverage
   int unsigned accepted;
@@ -122,44 +188,58 @@ module tb_fmt;
   int unsigned credit_flits;
   int unsigned credit_straddles;
   int unsigned branch_slots;
+  int unsigned long_chunks;
+  int unsigned room_holds;
+  int unsigned rebuilt;
   int unsigned cross_inserts[2];
   int unsigned slots_in_flit;
-  bit max_slot_offsets[2][URA_PAYLOAD_MAX_BYTES];
+  bit max_slot_offsets[NUM_SETS][2][OFFSET_KINDS][URA_PAYLOAD_MAX_BYTES];
+  bit types_seen[NUM_SETS][16];
   bit one_slot_per_flit;
+
+  // Parser table model, filled through the firmware calls
+  bit prs_valid[16];
+  int unsigned prs_chan[16];
+  int unsigned prs_len_base[16];
+  int unsigned prs_len_offset[16];
+  int unsigned prs_len_width[16];
+  bit prs_field_en[16][URA_REC_FIELDS];
+  int unsigned prs_field_offset[16][URA_REC_FIELDS];
+  int unsigned prs_field_width[16][URA_REC_FIELDS];
 
   function automatic int unsigned payload_len(ura_fec_e mode);
     return (mode == URA_FEC_SSC3) ? URA_PAYLOAD_FEC_BYTES : URA_PAYLOAD_MAX_BYTES;
   endfunction
 
-  function automatic int unsigned slot_bytes(kind_e kind);
+  function automatic bit is_strm(kind_e kind);
+    return STRM_KINDS[kind];
+  endfunction
+
+  function automatic int offset_kind(kind_e kind);
     case (kind)
-      KIND_AR, KIND_AW: return 14;
-      KIND_W_FULL, KIND_R: return 18;
-      KIND_W_PART: return 19;
-      KIND_B: return 2;
-      default: return 9;
+      KIND_W_PART: return 0;
+      KIND_STRM_FIRST: return 1;
+      KIND_STRM_MID: return 2;
+      KIND_STRM_LAST: return 3;
+      KIND_STRM_FULL: return 4;
+      default: return -1;
     endcase
   endfunction
 
   // Bit range of the field written by the field unit, for boundary coverage
   function automatic void insert_range(kind_e kind, output int first, output int last);
+    first = 4;
     case (kind)
       KIND_AR, KIND_AW: begin
-        first = 72;
-        last  = 108;
+        first = dense ? 4 : 72;
+        last  = dense ? 32 : 108;
       end
-      KIND_W_PART: begin
-        first = 4;
-        last  = 20;
-      end
-      KIND_R: begin
-        first = 4;
-        last  = 14;
-      end
-      KIND_B: begin
-        first = 4;
-        last  = 13;
-      end
+      KIND_W_PART: last = 20;
+      KIND_R: last = 14;
+      KIND_B: last = 13;
+      KIND_STRM_FIRST: last = 12;
+      KIND_STRM_LAST: last = 19;
+      KIND_STRM_FULL: last = 25;
       default: begin
         first = -1;
         last  = -1;
@@ -187,12 +267,229 @@ module tb_fmt;
     return image;
   endfunction
 
-  // Slot encoder, written from the default slot layout table
+  // Parser table, written with the firmware calls of the formatter notes
+  function automatic void ura_parse_slot(int slot_type, int chan, int len_base, int len_offset,
+                                         int len_width, int next_state);
+    check(next_state == 0, "table model has one state");
+    prs_valid[slot_type] = 1'b1;
+    prs_chan[slot_type] = chan;
+    prs_len_base[slot_type] = len_base;
+    prs_len_offset[slot_type] = len_offset;
+    prs_len_width[slot_type] = len_width;
+  endfunction
+
+  function automatic void ura_parse_entry(int slot_type, int field, int offset, int width);
+    prs_field_en[slot_type][field] = 1'b1;
+    prs_field_offset[slot_type][field] = offset;
+    prs_field_width[slot_type][field] = width;
+  endfunction
+
+  function automatic void parse_chunk_fields(int slot_type, int start_bit, int bytes);
+    for (int lane = 0; lane < 7 && 8 * lane < bytes; lane++) begin
+      ura_parse_entry(slot_type, lane, start_bit + 64 * lane,
+                      (bytes - 8 * lane > 8) ? 64 : 8 * (bytes - 8 * lane));
+    end
+  endfunction
+
+  function automatic void program_table(bit dense_set, ura_fec_e fec);
+    int payload;
+    payload = payload_len(fec);
+    for (int entry = 0; entry < 16; entry++) begin
+      prs_valid[entry] = 1'b0;
+      for (int field = 0; field < URA_REC_FIELDS; field++) prs_field_en[entry][field] = 1'b0;
+    end
+
+    ura_parse_slot(int'(URA_SLOT_AR), int'(URA_CHAN_AR), 14, 0, 0, 0);
+    ura_parse_entry(int'(URA_SLOT_AR), 0, 8, 64);
+    ura_parse_entry(int'(URA_SLOT_AR), 1, 72, 37);
+    ura_parse_slot(int'(URA_SLOT_AW), int'(URA_CHAN_AW), 14, 0, 0, 0);
+    ura_parse_entry(int'(URA_SLOT_AW), 0, 8, 64);
+    ura_parse_entry(int'(URA_SLOT_AW), 1, 72, 37);
+    ura_parse_slot(int'(URA_SLOT_W_PART), int'(URA_CHAN_W), 19, 0, 0, 0);
+    ura_parse_entry(int'(URA_SLOT_W_PART), 0, 24, 64);
+    ura_parse_entry(int'(URA_SLOT_W_PART), 1, 88, 64);
+    ura_parse_entry(int'(URA_SLOT_W_PART), 2, 4, 17);
+    ura_parse_slot(int'(URA_SLOT_R), int'(URA_CHAN_R), 18, 0, 0, 0);
+    ura_parse_entry(int'(URA_SLOT_R), 0, 16, 64);
+    ura_parse_entry(int'(URA_SLOT_R), 1, 80, 64);
+    ura_parse_entry(int'(URA_SLOT_R), 2, 4, 11);
+    ura_parse_slot(int'(URA_SLOT_B), int'(URA_CHAN_B), 2, 0, 0, 0);
+    ura_parse_entry(int'(URA_SLOT_B), 0, 4, 10);
+
+    ura_parse_slot(int'(URA_SLOT_STRM_MID), int'(URA_CHAN_STRM), payload, 0, 0, 0);
+    parse_chunk_fields(int'(URA_SLOT_STRM_MID), 8, payload - 1);
+    if (payload - 1 > 56) ura_parse_entry(int'(URA_SLOT_STRM_MID), 7, 8 + 448, 8);
+    ura_parse_slot(int'(URA_SLOT_STRM_FIRST), int'(URA_CHAN_STRM), payload, 0, 0, 0);
+    parse_chunk_fields(int'(URA_SLOT_STRM_FIRST), 16, payload - 2);
+    ura_parse_entry(int'(URA_SLOT_STRM_FIRST), 7, 4, 9);
+    ura_parse_slot(int'(URA_SLOT_STRM_LAST), int'(URA_CHAN_STRM), 3, 14, 6, 0);
+    parse_chunk_fields(int'(URA_SLOT_STRM_LAST), 24, payload - 3);
+    ura_parse_entry(int'(URA_SLOT_STRM_LAST), 7, 4, 16);
+    ura_parse_slot(int'(URA_SLOT_STRM_JOIN), int'(URA_CHAN_STRM), 4, 14, 6, 0);
+    parse_chunk_fields(int'(URA_SLOT_STRM_JOIN), 32, payload - 4);
+    ura_parse_entry(int'(URA_SLOT_STRM_JOIN), 7, 4, 22);
+
+    if (!dense_set) begin
+      ura_parse_slot(int'(URA_SLOT_W_FULL), int'(URA_CHAN_W), 18, 0, 0, 0);
+      ura_parse_entry(int'(URA_SLOT_W_FULL), 0, 8, 64);
+      ura_parse_entry(int'(URA_SLOT_W_FULL), 1, 72, 64);
+      ura_parse_entry(int'(URA_SLOT_W_FULL), 2, 136, 1);
+      ura_parse_slot(int'(URA_SLOT_MSG), int'(URA_CHAN_MSG), 9, 0, 0, 0);
+      ura_parse_entry(int'(URA_SLOT_MSG), 0, 8, 64);
+    end else begin
+      ura_parse_slot(12, int'(URA_CHAN_AR), 9, 0, 0, 0);
+      ura_parse_entry(12, 0, 40, 32);
+      ura_parse_entry(12, 1, 4, 29);
+      ura_parse_slot(13, int'(URA_CHAN_AW), 9, 0, 0, 0);
+      ura_parse_entry(13, 0, 40, 32);
+      ura_parse_entry(13, 1, 4, 29);
+      ura_parse_slot(int'(URA_SLOT_W_FULL), int'(URA_CHAN_W), 17, 0, 0, 0);
+      ura_parse_entry(int'(URA_SLOT_W_FULL), 0, 8, 64);
+      ura_parse_entry(int'(URA_SLOT_W_FULL), 1, 72, 64);
+      ura_parse_entry(int'(URA_SLOT_W_FULL), 2, 4, 1);
+      ura_parse_slot(int'(URA_SLOT_MSG), int'(URA_CHAN_MSG), 5, 4, 3, 0);
+      ura_parse_entry(int'(URA_SLOT_MSG), 0, 8, 64);
+    end
+  endfunction
+
+  // Record rebuilt from a slot the way the parser does it
+  function automatic logic get_bit(bytes_t slot, int unsigned index);
+    if (index >= 8 * slot.size()) return 1'b0;
+    return slot[index/8][index%8];
+  endfunction
+
+  function automatic void parse_slot(bytes_t slot, ura_chan_e chan, ura_rec_image_t expected);
+    int unsigned slot_type;
+    int unsigned length;
+    ura_rec_image_t image;
+    slot_type = slot[0] & 8'h0F;
+    types_seen[dense][slot_type] = 1'b1;
+    check(prs_valid[slot_type], $sformatf("no table entry for slot type %0d", slot_type));
+    check(prs_chan[slot_type] == chan, $sformatf("slot type %0d in the wrong channel", slot_type));
+    length = prs_len_base[slot_type];
+    for (int unsigned bit_index = 0; bit_index < prs_len_width[slot_type]; bit_index++) begin
+      length += get_bit(slot, prs_len_offset[slot_type] + bit_index) << bit_index;
+    end
+    check(length == slot.size(), $sformatf(
+          "slot type %0d of %0d bytes parses as %0d", slot_type, slot.size(), length));
+    image = '0;
+    for (int field = 0; field < URA_REC_FIELDS; field++) begin
+      if (prs_field_en[slot_type][field]) begin
+        for (
+            int unsigned bit_index = 0; bit_index < prs_field_width[slot_type][field]; bit_index++
+        ) begin
+          image[64*field+bit_index] = get_bit(slot, prs_field_offset[slot_type][field] + bit_index);
+        end
+      end
+    end
+    rebuilt++;
+    check(image == expected, $sformatf("slot type %0d does not rebuild its record", slot_type));
+  endfunction
+
+  // Slot encoder, written from the slot layout tables
   function automatic void put_bits(ref bytes_t slot, input int first, input int width,
                                    input logic [127:0] value);
     for (int bit_index = 0; bit_index < width; bit_index++) begin
       slot[(first+bit_index)/8][(first+bit_index)%8] = value[bit_index];
     end
+  endfunction
+
+  function automatic void put_chunk(ref bytes_t slot, input int first_byte, input int bytes,
+                                    input ura_strm_rec_t rec);
+    for (int index = 0; index < bytes; index++) begin
+      slot[first_byte+index] = rec.data[8*index+:8];
+    end
+  endfunction
+
+  function automatic void make_strm(kind_e kind, output ura_strm_rec_t rec,
+                                    output ura_rec_image_t expected, output bytes_t slot);
+    int unsigned payload;
+    int unsigned count;
+    int unsigned carried;
+    logic [63:0] control;
+    payload = payload_len(lan_all_fec_mode);
+    rec = '0;
+    for (int index = 0; index < URA_STRM_CHUNK_BYTES; index++) rec.data[8*index+:8] = 8'($urandom);
+
+    case (kind)
+      KIND_STRM_FIRST: rec.sop = 1'b1;
+      KIND_STRM_LAST: begin
+        count = payload - 3;
+        if (!force_count) begin
+          count = ($urandom_range(3) == 0) ? $urandom_range(payload - 6, payload - 3) :
+              $urandom_range(1, payload - 3);
+        end
+        rec.eop   = 1'b1;
+        rec.count = 6'(count);
+      end
+      KIND_STRM_FULL: begin
+        count = payload - 4;
+        if (!force_count) begin
+          count = ($urandom_range(3) == 0) ? $urandom_range(payload - 7, payload - 4) :
+              $urandom_range(1, payload - 4);
+        end
+        rec.count = 6'(count);
+        case ($urandom_range(
+            3
+        ))
+          0: begin
+            rec.sop   = 1'b1;
+            rec.split = 6'($urandom_range(1, count));
+            rec.eop   = 1'($urandom);
+          end
+          1: begin
+            rec.sop = 1'b1;
+            rec.eop = 1'b1;
+          end
+          2: ;
+          default: rec.sop = 1'b1;
+        endcase
+      end
+      default: ;
+    endcase
+    if (lan_all_fec_mode == URA_FEC_NONE && rec.count >= 52) long_chunks++;
+
+    control = 64'(URA_REC_BITS'(rec) >> 448);
+    case (kind)
+      KIND_STRM_FIRST: begin
+        slot = new[payload];
+        foreach (slot[i]) slot[i] = 8'h00;
+        put_bits(slot, 0, 4, 128'(URA_SLOT_STRM_FIRST));
+        put_bits(slot, 4, 9, 128'(control));
+        put_chunk(slot, 2, payload - 2, rec);
+        carried = payload - 2;
+      end
+      KIND_STRM_LAST: begin
+        slot = new[3 + rec.count];
+        foreach (slot[i]) slot[i] = 8'h00;
+        put_bits(slot, 0, 4, 128'(URA_SLOT_STRM_LAST));
+        put_bits(slot, 4, 16, 128'(control));
+        put_chunk(slot, 3, rec.count, rec);
+        carried = rec.count;
+      end
+      KIND_STRM_FULL: begin
+        slot = new[4 + rec.count];
+        foreach (slot[i]) slot[i] = 8'h00;
+        put_bits(slot, 0, 4, 128'(URA_SLOT_STRM_JOIN));
+        put_bits(slot, 4, 22, 128'(control));
+        put_chunk(slot, 4, rec.count, rec);
+        carried = rec.count;
+      end
+      default: begin
+        slot = new[payload];
+        foreach (slot[i]) slot[i] = 8'h00;
+        put_bits(slot, 0, 4, 128'(URA_SLOT_STRM_MID));
+        put_chunk(slot, 1, payload - 1, rec);
+        carried = payload - 1;
+      end
+    endcase
+
+    // Chunk bytes the slot does not carry rebuild as zero, byte 56 apart
+    expected = URA_REC_BITS'(rec);
+    for (int index = carried; index < URA_STRM_CHUNK_BYTES - 1; index++) begin
+      expected[8*index+:8] = 8'h00;
+    end
+    if (kind == KIND_STRM_MID && carried < URA_STRM_CHUNK_BYTES) expected[8*56+:8] = 8'h00;
   endfunction
 
   function automatic void make_record(kind_e kind, bit junk, output ura_chan_e chan,
@@ -202,12 +499,12 @@ module tb_fmt;
     ura_r_rec_t r_rec;
     ura_b_rec_t b_rec;
     ura_msg_rec_t msg_rec;
+    ura_strm_rec_t strm_rec;
     ura_rec_image_t noise;
+    ura_rec_image_t expected;
     int unsigned used;
 
     noise = junk ? random_image() : '0;
-    slot  = new[slot_bytes(kind)];
-    foreach (slot[i]) slot[i] = 8'h00;
 
     case (kind)
       KIND_AR, KIND_AW: begin
@@ -222,12 +519,30 @@ module tb_fmt;
         addr_rec.attr.prot = 3'($urandom);
         addr_rec.attr.qos = 4'($urandom);
         addr_rec.attr.region = 4'($urandom);
-        chan = (kind == KIND_AR) ? URA_CHAN_AR : URA_CHAN_AW;
-        used = $bits(addr_rec);
+        if ($urandom_range(1)) begin
+          addr_rec.addr[63:32] = '0;
+          if ($urandom_range(1)) begin
+            addr_rec.attr.qos = '0;
+            addr_rec.attr.region = '0;
+          end
+        end
+        chan  = (kind == KIND_AR) ? URA_CHAN_AR : URA_CHAN_AW;
+        used  = $bits(addr_rec);
         image = URA_REC_BITS'(addr_rec);
-        put_bits(slot, 0, 4, (kind == KIND_AR) ? 128'(URA_SLOT_AR) : 128'(URA_SLOT_AW));
-        put_bits(slot, 8, 64, 128'(addr_rec.addr));
-        put_bits(slot, 72, 37, 128'(addr_rec.attr));
+        if (dense && addr_rec.addr[63:32] == '0 && addr_rec.attr.qos == '0 &&
+            addr_rec.attr.region == '0) begin
+          slot = new[9];
+          foreach (slot[i]) slot[i] = 8'h00;
+          put_bits(slot, 0, 4, (kind == KIND_AR) ? 128'd12 : 128'd13);
+          put_bits(slot, 4, 29, 128'(addr_rec.attr));
+          put_bits(slot, 40, 32, 128'(addr_rec.addr));
+        end else begin
+          slot = new[14];
+          foreach (slot[i]) slot[i] = 8'h00;
+          put_bits(slot, 0, 4, (kind == KIND_AR) ? 128'(URA_SLOT_AR) : 128'(URA_SLOT_AW));
+          put_bits(slot, 8, 64, 128'(addr_rec.addr));
+          put_bits(slot, 72, 37, 128'(addr_rec.attr));
+        end
       end
       KIND_W_FULL, KIND_W_PART: begin
         w_rec.data   = {random64(), random64()};
@@ -239,11 +554,21 @@ module tb_fmt;
         chan  = URA_CHAN_W;
         used  = $bits(w_rec);
         image = URA_REC_BITS'(w_rec);
-        if (kind == KIND_W_FULL) begin
+        if (kind == KIND_W_FULL && dense) begin
+          slot = new[17];
+          foreach (slot[i]) slot[i] = 8'h00;
+          put_bits(slot, 0, 4, 128'(URA_SLOT_W_FULL));
+          put_bits(slot, 4, 1, 128'(w_rec.last));
+          put_bits(slot, 8, 128, w_rec.data);
+        end else if (kind == KIND_W_FULL) begin
+          slot = new[18];
+          foreach (slot[i]) slot[i] = 8'h00;
           put_bits(slot, 0, 4, 128'(URA_SLOT_W_FULL));
           put_bits(slot, 8, 128, w_rec.data);
           put_bits(slot, 136, 1, 128'(w_rec.last));
         end else begin
+          slot = new[19];
+          foreach (slot[i]) slot[i] = 8'h00;
           put_bits(slot, 0, 4, 128'(URA_SLOT_W_PART));
           put_bits(slot, 4, 17, 128'({w_rec.strb_n, w_rec.last}));
           put_bits(slot, 24, 128, w_rec.data);
@@ -257,6 +582,8 @@ module tb_fmt;
         chan = URA_CHAN_R;
         used = $bits(r_rec);
         image = URA_REC_BITS'(r_rec);
+        slot = new[18];
+        foreach (slot[i]) slot[i] = 8'h00;
         put_bits(slot, 0, 4, 128'(URA_SLOT_R));
         put_bits(slot, 4, 11, 128'({r_rec.last, r_rec.resp, r_rec.id}));
         put_bits(slot, 16, 128, r_rec.data);
@@ -267,18 +594,40 @@ module tb_fmt;
         chan = URA_CHAN_B;
         used = $bits(b_rec);
         image = URA_REC_BITS'(b_rec);
+        slot = new[2];
+        foreach (slot[i]) slot[i] = 8'h00;
         put_bits(slot, 0, 4, 128'(URA_SLOT_B));
         put_bits(slot, 4, 10, 128'({b_rec.resp, b_rec.id}));
       end
-      default: begin
+      KIND_MSG: begin
         msg_rec.data = random64();
-        chan = URA_CHAN_MSG;
-        used = $bits(msg_rec);
+        if (msg_form == MSG_SHORT || (msg_form == MSG_RANDOM && $urandom_range(1))) begin
+          msg_rec.data[63:32] = '0;
+        end else begin
+          while (msg_rec.data[63:32] == '0) msg_rec.data[63:32] = $urandom;
+        end
+        chan  = URA_CHAN_MSG;
+        used  = $bits(msg_rec);
         image = URA_REC_BITS'(msg_rec);
+        slot  = new[(dense && msg_rec.data[63:32] == '0) ? 5 : 9];
+        foreach (slot[i]) slot[i] = 8'h00;
         put_bits(slot, 0, 4, 128'(URA_SLOT_MSG));
-        put_bits(slot, 8, 64, 128'(msg_rec.data));
+        put_bits(slot, 8, 8 * (slot.size() - 1), 128'(msg_rec.data));
+        if (dense && slot.size() == 9) put_bits(slot, 4, 3, 128'd4);
+      end
+      default: begin
+        make_strm(kind, strm_rec, expected, slot);
+        chan  = URA_CHAN_STRM;
+        used  = $bits(strm_rec);
+        image = URA_REC_BITS'(strm_rec);
       end
     endcase
+
+    if (!is_strm(kind)) begin
+      expected = '0;
+      for (int bit_index = 0; bit_index < used; bit_index++) expected[bit_index] = image[bit_index];
+    end
+    parse_slot(slot, chan, expected);
 
     // Bits above the record struct carry noise that must never reach the slot
     for (int bit_index = used; bit_index < URA_REC_BITS; bit_index++) begin
@@ -296,6 +645,7 @@ module tb_fmt;
   function automatic void flush_scoreboard();
     expected_bytes.delete();
     expected_kinds.delete();
+    expected_lens.delete();
     slot_left = 0;
   endfunction
 
@@ -303,14 +653,17 @@ module tb_fmt;
     int first;
     int last;
     int flit_bits;
+    int index;
     slot_kind   = expected_kinds.pop_front();
-    slot_left   = slot_bytes(slot_kind);
+    slot_len    = expected_lens.pop_front();
+    slot_left   = slot_len;
     slot_offset = offset;
     slots_seen++;
     slots_in_flit++;
-    if (slot_kind == KIND_W_PART) begin
-      branch_slots++;
-      if (offset < length) max_slot_offsets[lan_all_fec_mode][offset] = 1'b1;
+    if (slot_kind == KIND_W_PART) branch_slots++;
+    index = offset_kind(slot_kind);
+    if (index >= 0 && (slot_kind == KIND_W_PART || slot_len == length) && offset < length) begin
+      max_slot_offsets[dense][lan_all_fec_mode][index][offset] = 1'b1;
     end
     insert_range(slot_kind, first, last);
     flit_bits = 8 * int'(length);
@@ -379,6 +732,10 @@ module tb_fmt;
       end
       if (vc_fmt_valid_t1 && fmt_vc_ready_t1) accepted++;
     end
+    if (rst_n) check(!default_evt.rom_overrun && !dense_evt.rom_overrun, "ROM overrun event");
+    if ((dut.to_hold && !dut.exec_taken) || (dut_dense.to_hold && !dut_dense.exec_taken)) begin
+      room_holds++;
+    end
   end
 
   // Record source
@@ -390,6 +747,7 @@ module tb_fmt;
   task automatic push_expected(kind_e kind, bytes_t slot);
     foreach (slot[i]) expected_bytes.push_back(slot[i]);
     expected_kinds.push_back(kind);
+    expected_lens.push_back(slot.size());
   endtask
 
   always @(posedge clk) begin
@@ -448,8 +806,10 @@ module tb_fmt;
   int unsigned take_count;
   int unsigned credit_wait;
   logic take_q;
+  logic [6:0] fill_level;
 
-  assign rty_fmt_take_t3 = (take_mode == TAKE_WHEN_FULL) ? (dut.u_pack.fill_q >= 7'(payload_len(
+  assign fill_level = dense ? dut_dense.u_pack.fill_q : dut.u_pack.fill_q;
+  assign rty_fmt_take_t3 = (take_mode == TAKE_WHEN_FULL) ? (fill_level >= 7'(payload_len(
       lan_all_fec_mode
   ))) : take_q;
 
@@ -482,23 +842,36 @@ module tb_fmt;
   endtask
 
   task automatic drain();
-    take_mode_e saved;
+    take_mode_e  saved;
+    int unsigned wait_count;
     saved = take_mode;
     stim_random = 1'b0;
     wait (directed_kinds.size() == 0);
-    wait_cycles(4);
-    take_mode = TAKE_ALWAYS;
-    wait_cycles(8);
+    wait_cycles(6);
+    take_mode  = TAKE_ALWAYS;
+    wait_count = 0;
+    while ((expected_kinds.size() != 0 || slot_left != 0 || fmt_rty_valid_t3) && wait_count < 60) begin
+      @(posedge clk);
+      wait_count++;
+    end
+    wait_cycles(2);
     check(expected_kinds.size() == 0 && slot_left == 0, $sformatf(
-          "%0d slots never handed over", expected_kinds.size()));
+          "%0d slots never handed over, set %0d FEC mode %0d",
+          expected_kinds.size(),
+          dense,
+          lan_all_fec_mode
+          ));
     take_mode = saved;
   endtask
 
-  task automatic link_down(ura_fec_e mode);
+  // The encoder and table follow the new mode from the first record on
+  task automatic link_down(ura_fec_e mode, bit dense_set);
     @(posedge clk);
     lan_all_down <= 1'b1;
     wait_cycles(1 + $urandom_range(2));
-    lan_all_fec_mode <= mode;
+    lan_all_fec_mode = mode;
+    dense = dense_set;
+    program_table(dense_set, mode);
     first_access_kind = random_kind(stim_kind_mask);
     first_access_pending = 1'b1;
     @(posedge clk);
@@ -513,8 +886,14 @@ module tb_fmt;
     for (int unsigned i = 0; i < (length - 9 * msgs) / 2; i++) directed_kinds.push_back(KIND_B);
   endfunction
 
-  // Idle link latency: valid two cycles after the dispatch handshake
+  // Programs of one word reach the front flit two cycles after the handshake
+  function automatic bit one_word(kind_e kind);
+    if (dense) return kind inside {KIND_W_FULL, KIND_R, KIND_STRM_MID};
+    return kind inside {KIND_AR, KIND_AW, KIND_W_FULL, KIND_R, KIND_B, KIND_MSG, KIND_STRM_MID};
+  endfunction
+
   task automatic latency_case(kind_e kind);
+    int unsigned wait_count;
     take_mode = TAKE_NEVER;
     directed_kinds.push_back(kind);
     @(posedge clk);
@@ -522,10 +901,15 @@ module tb_fmt;
     @(posedge clk);
     check(!fmt_rty_valid_t3, "front valid one cycle after dispatch");
     @(posedge clk);
-    check(fmt_rty_valid_t3 || kind == KIND_W_PART, $sformatf("kind %0d not valid at t3", kind));
-    if (kind == KIND_W_PART) begin
-      wait_cycles(2);
-      check(fmt_rty_valid_t3, "branch path not valid two cycles late");
+    if (one_word(kind)) begin
+      check(fmt_rty_valid_t3, $sformatf("kind %0d not valid at t3", kind));
+    end else begin
+      wait_count = 0;
+      while (!fmt_rty_valid_t3 && wait_count < 8) begin
+        @(posedge clk);
+        wait_count++;
+      end
+      check(fmt_rty_valid_t3, $sformatf("kind %0d not valid within 8 cycles of t3", kind));
     end
     take_mode = TAKE_ALWAYS;
     wait_cycles(3);
@@ -538,7 +922,11 @@ module tb_fmt;
     int unsigned handed_start;
     int unsigned ready_low;
     take_mode = TAKE_ALWAYS;
-    stim_kind_mask = 7'b111_0111;
+    credit_model = 1'b0;
+    stim_kind_mask = 0;
+    for (int kind = 0; kind < KIND_COUNT; kind++) begin
+      if (one_word(kind_e'(kind))) stim_kind_mask |= 1 << kind;
+    end
     stim_valid_pct = 100;
     stim_random = 1'b1;
     wait_cycles(6);
@@ -555,31 +943,38 @@ module tb_fmt;
     check(accepted - accepted_start == length, "fewer records than cycles");
     check(handed - handed_start == length, "fewer flits than cycles");
     stim_random = 1'b0;
+    stim_kind_mask = ALL_KINDS;
     drain();
   endtask
 
-  // The longest default slot (partial W) at every payload offset
-  task automatic offset_case(int unsigned offset);
+  // The longest slot of a kind at a given payload offset
+  task automatic offset_case(kind_e kind, int unsigned offset);
     int unsigned length;
     length = payload_len(lan_all_fec_mode);
     take_mode = TAKE_WHEN_FULL;
+    force_count = 1'b1;
+    msg_form = MSG_LONG;
     if (offset % 2 == 0 || offset >= 9) queue_fill(offset);
     else queue_fill(offset + length);
-    directed_kinds.push_back(KIND_W_PART);
+    directed_kinds.push_back(kind);
     directed_kinds.push_back(KIND_B);
     wait (directed_kinds.size() == 0);
     wait_cycles(4);
     drain();
+    force_count = 1'b0;
+    msg_form = MSG_RANDOM;
   endtask
 
   task automatic random_phase(int unsigned length);
     stim_random = 1'b1;
-    stim_kind_mask = 7'b111_1111;
+    stim_kind_mask = ALL_KINDS;
     for (int unsigned block = 0; block < length / 200; block++) begin
       stim_valid_pct = $urandom_range(20, 100);
       stim_junk = 1'($urandom);
       credit_model = ($urandom_range(3) != 0);
       credit_gap = $urandom_range(30);
+      if ($urandom_range(3) == 0) stim_kind_mask = STRM_KINDS;
+      else stim_kind_mask = ALL_KINDS;
       case ($urandom_range(
           4
       ))
@@ -599,52 +994,72 @@ module tb_fmt;
       endcase
       wait_cycles(200);
     end
+    stim_kind_mask = ALL_KINDS;
     drain();
   endtask
 
-  // ROM walk along every program path from every entry point
-  function automatic int unsigned rom_walk_path(int unsigned pc, int unsigned slot_len,
-                                                int unsigned payload, int unsigned depth);
+  // ROM walk along every program path from every entry point. The count a
+  // length can add is the field maximum, cut to the word's saturation value.
+  function automatic int unsigned count_bound(ura_fmt_rom_pkg::fmt_word_t word);
+    int unsigned field_max;
+    if (word.count_width == 0) return 0;
+    field_max = (word.count_width > 6) ? 63 : (1 << word.count_width) - 1;
+    return (word.count_max < field_max) ? word.count_max : field_max;
+  endfunction
+
+  function automatic int unsigned rom_walk_path(bit dense_set, int unsigned pc,
+                                                int unsigned slot_len, int unsigned payload,
+                                                int unsigned depth);
     ura_fmt_rom_pkg::fmt_word_t word;
     int unsigned faults;
     int unsigned length;
     int unsigned bulk;
     faults = 0;
     if (depth > 16) return 1;
-    word   = ura_fmt_rom_pkg::FMT_ROM[pc];
+    word   = dense_set ? ura_fmt_rom_pkg::FMT_ROM_DENSE[pc] : ura_fmt_rom_pkg::FMT_ROM_DEFAULT[pc];
     length = slot_len;
     if (word.slot_start) begin
-      length = word.len_base + (word.len_add_count ? (1 << word.count_width) - 1 : 0);
+      length = word.len_base + (word.len_add_count ? count_bound(word) : 0);
       if (length == 0 || length > payload) faults++;
     end
-    bulk = word.bulk_len + (word.bulk_add_count ? (1 << word.count_width) - 1 : 0);
+    bulk = word.bulk_len + (word.bulk_add_count ? count_bound(word) : 0);
     if (bulk > 52 || (bulk != 0 && word.bulk_dst + bulk > length)) faults++;
     if (word.bulk_src + bulk > URA_REC_BITS / 8) faults++;
+    if (word.count_width > 16 || word.count_bit + word.count_width > URA_REC_BITS) faults++;
     if (word.op == ura_fmt_rom_pkg::FMT_OP_INSERT && word.dst_bit + word.width_m1 + 1 > 8 * length)
       faults++;
-    if (word.op == ura_fmt_rom_pkg::FMT_OP_BRANCH) begin
-      faults += rom_walk_path(word.target, slot_len, payload, depth + 1);
+    if (word.op == ura_fmt_rom_pkg::FMT_OP_BRANCH || word.count_branch) begin
+      if (word.target / 128 != pc / 128) faults++;
+      faults += rom_walk_path(dense_set, word.target, slot_len, payload, depth + 1);
     end
-    if (!word.end_prog) faults += rom_walk_path((pc + 1) % 256, length, payload, depth + 1);
+    if (!word.end_prog)
+      faults += rom_walk_path(dense_set, (pc + 1) % 256, length, payload, depth + 1);
     return faults;
   endfunction
 
   function automatic void rom_walk();
     int unsigned faults;
-    for (int mode = 0; mode < 2; mode++) begin
-      for (int chan = 0; chan < URA_NUM_CHAN; chan++) begin
-        faults = rom_walk_path(
-            ura_fmt_rom_pkg::fmt_entry(
-                ura_chan_e'(chan), ura_fec_e'(mode)
-            ),
-            0,
-            payload_len(
-                ura_fec_e'(mode)
-            ),
-            0
-        );
-        check(faults == 0, $sformatf(
-              "ROM program for channel %0d FEC mode %0d can write past a payload", chan, mode));
+    for (int set = 0; set < NUM_SETS; set++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        for (int chan = 0; chan < URA_NUM_CHAN; chan++) begin
+          faults = rom_walk_path(
+              1'(set),
+              ura_fmt_rom_pkg::fmt_entry(
+                  ura_fmt_rom_pkg::fmt_set_e'(set), ura_chan_e'(chan), ura_fec_e'(mode)
+              ),
+              0,
+              payload_len(
+                  ura_fec_e'(mode)
+              ),
+              0
+          );
+          check(faults == 0, $sformatf(
+                "set %0d program for channel %0d FEC mode %0d can write past a payload",
+                set,
+                chan,
+                mode
+                ));
+        end
       end
     end
   endfunction
@@ -652,10 +1067,13 @@ module tb_fmt;
   // Random legal words against a model of the word encoding
   task automatic field_unit_case(int unsigned count);
     ura_fmt_rom_pkg::fmt_word_t word;
+    ura_fmt_rom_pkg::fmt_count_val_t fetched;
+    ura_fmt_rom_pkg::fmt_lens_t lens;
     int unsigned payload;
     int unsigned length;
     int unsigned width;
     int unsigned bulk;
+    int unsigned field;
     int unsigned rec_count;
     logic [63:0] mask;
     logic [63:0] operand;
@@ -671,25 +1089,46 @@ module tb_fmt;
       unit_acc = random64();
       unit_open_len = 7'($urandom_range(1, payload));
 
-      // Length straight or from a record count
+      // Count from any record field, saturated
+      word.count_width = 5'($urandom_range(16));
+      word.count_bit = 9'($urandom_range(URA_REC_BITS - word.count_width));
+      word.count_branch = 1'($urandom);
+      field = 0;
+      for (int bit_index = 0; bit_index < word.count_width; bit_index++) begin
+        field |= unit_rec[word.count_bit+bit_index] << bit_index;
+      end
+      if ($urandom_range(3) == 0) begin
+        for (int bit_index = 0; bit_index < word.count_width; bit_index++) begin
+          unit_rec[word.count_bit+bit_index] = 1'b0;
+        end
+        field = 0;
+      end
+
+      // Length straight or from the count
       word.slot_start = 1'($urandom);
       word.slot_type = 4'($urandom_range(1, 15));
-      word.count_byte = 6'($urandom_range(63));
       word.len_add_count = 1'($urandom);
-      word.count_width = 3'($urandom_range(word.len_add_count ? 5 : 6));
-      rec_count = unit_rec[8*word.count_byte+:8] & ((1 << word.count_width) - 1);
-      if (word.len_add_count) begin
-        word.len_base = 6'($urandom_range(1, payload - ((1 << word.count_width) - 1)));
-        length = word.len_base + rec_count;
-      end else begin
-        word.len_base = 6'($urandom_range(1, payload));
-        length = word.len_base;
-      end
+      word.len_base = 6'($urandom_range(1, payload));
+      word.count_max = 6'($urandom_range(payload - word.len_base));
+      rec_count = (field > word.count_max) ? word.count_max : field;
+      length = word.len_base + (word.len_add_count ? rec_count : 0);
       if (!word.slot_start) length = unit_open_len;
 
+      // The fetch stage cuts the count
+      fetched = ura_fmt_rom_pkg::fmt_count(word, unit_rec);
+      check(fetched.count == 6'(rec_count) && fetched.nonzero == (field != 0), $sformatf(
+            "count of %0d bits at record bit %0d", word.count_width, word.count_bit));
+      unit_count_nonzero = (field != 0);
+
       // Bulk move inside the slot
+      word.bulk_add_count = 1'($urandom) && word.len_add_count;
       bulk = $urandom_range(length < 52 ? length : 52);
+      if (word.bulk_add_count) begin
+        if (rec_count > bulk) word.bulk_add_count = 1'b0;
+        else bulk = bulk - rec_count;
+      end
       word.bulk_len = 6'(bulk);
+      if (word.bulk_add_count) bulk += rec_count;
       word.bulk_dst = 6'($urandom_range(length - bulk));
       word.bulk_src = 6'($urandom_range(64 - bulk));
 
@@ -707,6 +1146,15 @@ module tb_fmt;
         word.imm = 16'(unit_rec >> word.src_bit);
       end
 
+      // The fetch stage adds the count to the lengths
+      lens = ura_fmt_rom_pkg::fmt_lens(word, fetched);
+      check(
+          lens.slot_len == 7'(word.len_base + (word.len_add_count ? rec_count : 0)) &&
+                lens.bulk_len == 7'(bulk) && lens.count_nonzero == (field != 0),
+          "lengths at fetch");
+      unit_start_len = 7'(word.len_base + (word.len_add_count ? rec_count : 0));
+      unit_bulk_len = 7'(bulk);
+
       unit_word = word;
       unit_rotate = word.src != ura_fmt_rom_pkg::FMT_SRC_REC ?
           (word.op == ura_fmt_rom_pkg::FMT_OP_INSERT ? word.dst_bit : 9'd0) :
@@ -722,13 +1170,13 @@ module tb_fmt;
         default: operand = 64'(word.imm) & mask;
       endcase
       acc_expected   = unit_acc;
-      taken_expected = 1'b0;
+      taken_expected = word.count_branch && field != 0;
       case (word.op)
         ura_fmt_rom_pkg::FMT_OP_EXTRACT: acc_expected = operand;
         ura_fmt_rom_pkg::FMT_OP_MASK: acc_expected = unit_acc & operand;
         ura_fmt_rom_pkg::FMT_OP_ADD: acc_expected = unit_acc + operand;
         ura_fmt_rom_pkg::FMT_OP_BRANCH:
-        taken_expected = (operand == (64'(word.imm) & mask)) ^ (word.cond == ura_fmt_rom_pkg::FMT_COND_NE);
+        taken_expected |= (operand == (64'(word.imm) & mask)) ^ (word.cond == ura_fmt_rom_pkg::FMT_COND_NE);
         default: ;
       endcase
       slot_expected = '0;
@@ -751,61 +1199,25 @@ module tb_fmt;
     end
   endtask
 
-  initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    checks = 0;
-    errors = 0;
-    cycle = 0;
-    accepted = 0;
-    handed = 0;
-    credit_flits = 0;
-    credit_straddles = 0;
-    branch_slots = 0;
-    cross_inserts = '{0, 0};
-    take_count = 0;
-    credit_wait = 0;
-    one_slot_per_flit = 1'b0;
-    first_access_pending = 1'b0;
-    first_access_offered = 1'b0;
-    stim_random = 1'b0;
-    stim_valid_pct = 0;
-    stim_kind_mask = 7'b111_1111;
-    stim_junk = 1'b1;
-    take_mode = TAKE_NEVER;
-    take_pct = 50;
-    take_period = 1;
-    credit_model = 1'b0;
-    credit_gap = 8;
-    slot_left = 0;
-    vc_fmt_valid_t1 = 1'b0;
-    vc_fmt_chan_t1 = URA_CHAN_AR;
-    vc_fmt_rec_t1 = '0;
-    take_q = 1'b0;
-    rty_fmt_credit_due = 1'b0;
-    lan_all_fec_mode = URA_FEC_SSC3;
-    lan_all_down = 1'b0;
-    rst_n = 1'b0;
-    rom_walk();
-    field_unit_case(20000);
-    wait_cycles(3);
-    rst_n <= 1'b1;
-    wait_cycles(2);
-
+  // Every mode of one format set
+  task automatic set_phase(bit dense_set);
     for (int mode = 0; mode < 2; mode++) begin
-      link_down(mode ? URA_FEC_NONE : URA_FEC_SSC3);
+      link_down(mode ? URA_FEC_NONE : URA_FEC_SSC3, dense_set);
       drain();
 
       // Latency of every kind on an idle window
       for (int kind = 0; kind < KIND_COUNT; kind++) latency_case(kind_e'(kind));
 
-      // Throughput
       throughput_case(300);
 
-      // Partial W at every payload offset, no credit blocks
+      // Longest slots at every payload offset, no credit blocks
       credit_model = 1'b0;
-      for (int unsigned offset = 0; offset < payload_len(lan_all_fec_mode); offset++) begin
-        offset_case(offset);
+      for (int kind = 0; kind < KIND_COUNT; kind++) begin
+        if (offset_kind(kind_e'(kind)) >= 0) begin
+          for (int unsigned offset = 0; offset < payload_len(lan_all_fec_mode); offset++) begin
+            offset_case(kind_e'(kind), offset);
+          end
+        end
       end
 
       // Credit blocks with slots straddling into them
@@ -815,7 +1227,7 @@ module tb_fmt;
       take_period = 4;
       stim_random = 1'b1;
       stim_valid_pct = 100;
-      stim_kind_mask = 7'b111_1111;
+      stim_kind_mask = ALL_KINDS;
       wait_cycles(400);
       drain();
 
@@ -827,12 +1239,65 @@ module tb_fmt;
       take_mode = TAKE_RANDOM;
       take_pct = 40;
       wait_cycles(37);
-      link_down(lan_all_fec_mode);
+      link_down(lan_all_fec_mode, dense_set);
       wait_cycles(300);
       drain();
     end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    checks = 0;
+    errors = 0;
+    cycle = 0;
+    accepted = 0;
+    handed = 0;
+    credit_flits = 0;
+    credit_straddles = 0;
+    branch_slots = 0;
+    long_chunks = 0;
+    room_holds = 0;
+    rebuilt = 0;
+    cross_inserts = '{0, 0};
+    take_count = 0;
+    credit_wait = 0;
+    one_slot_per_flit = 1'b0;
+    first_access_pending = 1'b0;
+    first_access_offered = 1'b0;
+    stim_random = 1'b0;
+    stim_valid_pct = 0;
+    stim_kind_mask = ALL_KINDS;
+    stim_junk = 1'b1;
+    force_count = 1'b0;
+    msg_form = MSG_RANDOM;
+    take_mode = TAKE_NEVER;
+    take_pct = 50;
+    take_period = 1;
+    credit_model = 1'b0;
+    credit_gap = 8;
+    slot_left = 0;
+    dense = 1'b0;
+    vc_fmt_valid_t1 = 1'b0;
+    vc_fmt_chan_t1 = URA_CHAN_AR;
+    vc_fmt_rec_t1 = '0;
+    take_q = 1'b0;
+    rty_fmt_credit_due = 1'b0;
+    lan_all_fec_mode = URA_FEC_SSC3;
+    lan_all_down = 1'b0;
+    rst_n = 1'b0;
+    program_table(1'b0, URA_FEC_SSC3);
+    rom_walk();
+    field_unit_case(20000);
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    set_phase(1'b0);
+    set_phase(1'b1);
 
     // Reset in mid-traffic
+    link_down(URA_FEC_SSC3, 1'b0);
     stim_random = 1'b1;
     stim_valid_pct = 90;
     take_mode = TAKE_RANDOM;
@@ -848,18 +1313,38 @@ module tb_fmt;
     drain();
 
     // Coverage
-    for (int mode = 0; mode < 2; mode++) begin
-      for (int unsigned offset = 0; offset < payload_len(ura_fec_e'(mode)); offset++) begin
-        check(max_slot_offsets[mode][offset], $sformatf(
-              "no partial W slot at offset %0d with FEC mode %0d", offset, mode));
+    for (int set = 0; set < NUM_SETS; set++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        for (int kind = 0; kind < OFFSET_KINDS; kind++) begin
+          for (int unsigned offset = 0; offset < payload_len(ura_fec_e'(mode)); offset++) begin
+            check(max_slot_offsets[set][mode][kind][offset], $sformatf(
+                  "set %0d FEC mode %0d: no longest slot of offset kind %0d at offset %0d",
+                  set,
+                  mode,
+                  kind,
+                  offset
+                  ));
+          end
+        end
       end
+      for (int slot_type = 1; slot_type < 16; slot_type++) begin
+        check(types_seen[set][slot_type] == (slot_type < 12 || (set == 1 && slot_type < 14)),
+              $sformatf("set %0d slot type %0d seen %0d", set, slot_type, types_seen[set][slot_type]
+              ));
+      end
+    end
+    for (int mode = 0; mode < 2; mode++) begin
       check(cross_inserts[mode] != 0, $sformatf("no insert across flits in FEC mode %0d", mode));
     end
     check(credit_straddles != 0, "no slot straddled into a credit flit");
     check(credit_flits != 0, "no credit flit");
     check(branch_slots != 0, "no branch path slot");
+    check(long_chunks != 0, "no FEC-off chunk of 52 bytes or more");
+    check(room_holds != 0, "no record held for window room");
     $display("slots %0d flits %0d credit flits %0d straddles into credit %0d branch %0d",
              slots_seen, handed, credit_flits, credit_straddles, branch_slots);
+    $display("records rebuilt %0d, long FEC-off chunks %0d, held for room %0d", rebuilt,
+             long_chunks, room_holds);
 
     if (errors == 0) begin
       $display("PASS fmt %0d checks", checks);
