@@ -21,7 +21,7 @@ OPERATORS = [
     (r"\|\|", "&&"),
     (r"(?<![<>=!])<(?![<=])", "<="),
     (r">=", ">"),
-    (r"<=(?=\s*[\w(])(?!.*<=)", "<"),
+    (r"<=", "<"),
     (r"(?<=\w) \+ (?=[\w(\d'])", " - "),
     (r"(?<=\w) - (?=[\w(\d'])", " + "),
     (r"1'b1", "1'b0"),
@@ -35,22 +35,21 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|take|credit|ptr|count|seq|full|empty|grant|"
                            r"lock|down|active|enable|en|last|ack|nak|due|room)\w*", re.I)
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|logic\b|"
-                  r"assert|assume|cover|\$|`|function|endfunction|task|endtask|package|endpackage)")
+SKIP = re.compile(r"(rst_n|begin\s*:|^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|logic\b|"
+                  r"assert|assume|cover|\$|`|function|endfunction|task|endtask|package|endpackage))")
 
 
 def candidates(unit):
     rows = []
-    folder = os.path.join("rtl", unit)
-    for name in sorted(os.listdir(folder)):
-        if not name.endswith(".sv") or name.endswith("_pkg.sv"):
+    listed = [l.strip() for l in open(os.path.join("rtl", unit, unit + ".f")) if l.strip()]
+    for path in listed:
+        if not path.endswith(".sv") or path.endswith("_pkg.sv"):
             continue
-        path = os.path.join(folder, name)
         for number, text in enumerate(open(path), 1):
             code = text.split("//")[0]
-            if SKIP.match(code) or not code.strip():
+            if SKIP.search(code) or not code.strip():
                 continue
-            if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+            if mutate(text.rstrip("\n")) is not None:
                 rows.append((path, number, text.rstrip("\n")))
     return rows
 
@@ -64,11 +63,17 @@ def shuffled(items, seed):
     return [lookup[key] for key in out]
 
 
+def in_parens(text, index):
+    return text[:index].count("(") > text[:index].count(")")
+
+
 def mutate(code):
     body, sep, comment = code.partition("//")
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, body)
-        if match:
+        for match in re.finditer(pattern, body):
+            # A less-or-equal is a comparison only inside parentheses; elsewhere it is an assignment
+            if pattern == "<=" and not in_parens(body, match.start()):
+                continue
             return body[:match.start()] + replacement + body[match.end():] + sep + comment
     return None
 
