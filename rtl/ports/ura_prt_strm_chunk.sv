@@ -3,7 +3,8 @@
 // at most two packets in it, the one being cut (A) and the one behind it (B).
 // Each cycle the chunk kind is picked from byte counts alone, so the ring data
 // only passes a rotator on its way into the record. A packet tail is joined
-// to the head of B whenever B has arrived, to keep every slot full.
+// to the head of B whenever B has arrived and the tail leaves room for B's
+// timestamp, which keeps the slots full with packets back to back.
 module ura_prt_strm_chunk
   import ura_pkg::*;
   import ura_prt_strm_pkg::*;
@@ -141,17 +142,36 @@ module ura_prt_strm_chunk
     endcase
   end
 
-  // Packets after the chunk leaves
+  // Packets after the chunk leaves, each length worked out in parallel with the decision
   packet_t pkt_a_left;
   packet_t pkt_b_left;
+  logic [FILL-1:0] len_after_first;
+  logic [FILL-1:0] len_after_mid;
+  logic [FILL-1:0] len_after_ctrl;
+  logic [FILL-1:0] len_after_join;
 
   always_comb begin
+    len_after_first = pkt_a_q.len - first_bytes;
+    len_after_mid   = pkt_a_q.len - mid_bytes;
+    len_after_ctrl  = pkt_a_q.len - ctrl_bytes;
+    len_after_join  = pkt_a_q.len + pkt_b_q.len - ctrl_bytes;
+    if (join_avail <= join_room) begin
+      len_after_join = pkt_b_q.len - join_avail;
+    end
+
     pkt_a_left = pkt_a_q;
     pkt_b_left = pkt_b_q;
     if (emit) begin
       case (kind)
-        STRM_CHUNK_FIRST, STRM_CHUNK_MID, STRM_CHUNK_HEAD, STRM_CHUNK_BODY: begin
-          pkt_a_left.len   = pkt_a_q.len - take;
+        STRM_CHUNK_FIRST: begin
+          pkt_a_left.len   = len_after_first;
+          pkt_a_left.start = 1'b0;
+        end
+        STRM_CHUNK_MID: begin
+          pkt_a_left.len = len_after_mid;
+        end
+        STRM_CHUNK_HEAD, STRM_CHUNK_BODY: begin
+          pkt_a_left.len   = len_after_ctrl;
           pkt_a_left.start = 1'b0;
         end
         STRM_CHUNK_LAST, STRM_CHUNK_SHORT: begin
@@ -160,7 +180,7 @@ module ura_prt_strm_chunk
         end
         STRM_CHUNK_JOIN: begin
           pkt_a_left = pkt_b_q;
-          pkt_a_left.len = pkt_a_q.len + pkt_b_q.len - take;
+          pkt_a_left.len = len_after_join;
           pkt_a_left.start = 1'b0;
           pkt_a_left.valid = !join_done;
           pkt_b_left = '0;
@@ -180,8 +200,66 @@ module ura_prt_strm_chunk
   packet_t pkt_a_d;
   packet_t pkt_b_d;
 
+  // Fill after the chunk, one candidate per take, worked out in parallel
+  // with the decision. The ring holds A and B only, so a chunk that ends A
+  // leaves B's bytes, and a join that ends B's known bytes leaves at most one.
+  typedef enum logic [2:0] {
+    TAKE_NONE,
+    TAKE_FIRST,
+    TAKE_MID,
+    TAKE_CTRL,
+    TAKE_TAIL,
+    TAKE_JOIN
+  } take_e;
+
+  localparam int unsigned TAKES = 6;
+
+  logic [FILL-1:0] fill_after[TAKES];
+  logic fits_first_seg[TAKES];
+  logic fits_other_seg[TAKES];
+  take_e take_kind;
+  logic [FILL-1:0] fill_d;
+
   always_comb begin
-    seg_fits = (fill_q - (emit ? take : '0) + FILL'(seg.count)) <= FILL'(BUF);
+    fill_after[TAKE_NONE]  = fill_q;
+    fill_after[TAKE_FIRST] = fill_q - first_bytes;
+    fill_after[TAKE_MID]   = fill_q - mid_bytes;
+    fill_after[TAKE_CTRL]  = fill_q - ctrl_bytes;
+    fill_after[TAKE_TAIL]  = pkt_b_q.len;
+    fill_after[TAKE_JOIN]  = FILL'(!pkt_b_q.done);
+
+    // A segment is taken only if a whole one would fit
+    for (int t = 0; t < TAKES; t++) begin
+      fits_first_seg[t] = fill_after[t] <= FILL'(BUF - STRM_SEG_BYTES);
+      fits_other_seg[t] = fill_after[t] <= FILL'(BUF - STRM_BEAT_BYTES);
+    end
+
+    case (kind)
+      STRM_CHUNK_FIRST: take_kind = TAKE_FIRST;
+      STRM_CHUNK_MID: take_kind = TAKE_MID;
+      STRM_CHUNK_HEAD, STRM_CHUNK_BODY: take_kind = TAKE_CTRL;
+      STRM_CHUNK_SHORT, STRM_CHUNK_LAST: take_kind = TAKE_TAIL;
+      STRM_CHUNK_JOIN: take_kind = (join_avail <= join_room) ? TAKE_JOIN : TAKE_CTRL;
+      default: take_kind = TAKE_NONE;
+    endcase
+    if (!emit) begin
+      take_kind = TAKE_NONE;
+    end
+
+    seg_fits = seg.first ? fits_first_seg[take_kind] : fits_other_seg[take_kind];
+  end
+
+  // Both sums are ready before the take is known
+  logic [FILL-1:0] fill_with_seg[TAKES];
+
+  always_comb begin
+    for (int t = 0; t < TAKES; t++) begin
+      fill_with_seg[t] = fill_after[t] + FILL'(seg.count);
+    end
+    fill_d = take_seg ? fill_with_seg[take_kind] : fill_after[take_kind];
+  end
+
+  always_comb begin
     if (seg.first) begin
       seg_to_a = !pkt_a_left.valid;
       seg_to_b = pkt_a_left.valid && !pkt_b_left.valid;
@@ -230,7 +308,7 @@ module ura_prt_strm_chunk
         rd_ptr_q <= rd_ptr_q + take[STRM_PTR_BITS-1:0];
       end
       if (take_seg || emit) begin
-        fill_q  <= fill_q - (emit ? take : '0) + (take_seg ? FILL'(seg.count) : '0);
+        fill_q  <= fill_d;
         pkt_a_q <= pkt_a_d;
         pkt_b_q <= pkt_b_d;
       end

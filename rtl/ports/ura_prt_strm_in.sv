@@ -24,7 +24,7 @@ module ura_prt_strm_in
     output logic strm_in_drop
 );
 
-  localparam int unsigned SEG_FIFO_DEPTH = 6;
+  localparam int unsigned SEG_FIFO_DEPTH = 8;
   localparam int unsigned CREDIT_BITS = $clog2(SEG_FIFO_DEPTH + 1);
   localparam int unsigned REC_FIFO_DEPTH = 2;
 
@@ -38,6 +38,7 @@ module ura_prt_strm_in
   logic discard_d;
   logic [CREDIT_BITS-1:0] credit_d;
   logic seg_pop;
+  logic seg_pop_q;
 
   assign s_axis_tready = tready_q;
   assign beat_take = s_axis_tvalid && tready_q;
@@ -50,7 +51,7 @@ module ura_prt_strm_in
     if (lan_all_down) begin
       credit_d = CREDIT_BITS'(SEG_FIFO_DEPTH);
     end else begin
-      credit_d = credit_q - CREDIT_BITS'(beat_keep) + CREDIT_BITS'(seg_pop);
+      credit_d = credit_q - CREDIT_BITS'(beat_keep) + CREDIT_BITS'(seg_pop_q);
     end
   end
 
@@ -60,11 +61,13 @@ module ura_prt_strm_in
       open_q <= 1'b0;
       discard_q <= 1'b0;
       credit_q <= CREDIT_BITS'(SEG_FIFO_DEPTH);
+      seg_pop_q <= 1'b0;
     end else begin
       tready_q <= discard_d || (!lan_all_down && (credit_d != '0));
       open_q <= open_d;
       discard_q <= discard_d;
       credit_q <= credit_d;
+      seg_pop_q <= seg_pop && !lan_all_down;
     end
   end
 
@@ -153,7 +156,8 @@ module ura_prt_strm_in
   // Drop events: data held at link-down, and every discarded beat
   logic held;
 
-  assign held = (credit_q != CREDIT_BITS'(SEG_FIFO_DEPTH)) || chunk_busy || (rec_count != '0);
+  assign held = ((credit_q + CREDIT_BITS'(seg_pop_q)) != CREDIT_BITS'(SEG_FIFO_DEPTH)) || chunk_busy
+      || (rec_count != '0);
   assign strm_in_drop = (beat_take && !beat_keep) || (lan_all_down && held);
 
   // The credits keep the FIFO from ever being full on a write

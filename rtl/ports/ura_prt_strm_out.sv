@@ -214,7 +214,7 @@ module ura_prt_strm_out
     tail_is_b = pkt_b_left.valid;
     tail_is_a = pkt_a_left.valid && !pkt_b_left.valid;
     tail_open = (tail_is_a && !pkt_a_left.done) || (tail_is_b && !pkt_b_left.done);
-    // Bytes for a packet that is not open can only follow a link-down, so the record is dropped
+    // Bytes for no open packet only follow a one-sided link-down, so we drop them
     orphan = !tail_open && (!unpack_q.sop || (unpack_q.head_bytes != '0));
     slot_free = !unpack_q.sop || !tail_is_b;
     fits = (fill_q - (emit ? take : '0) + FILL'(unpack_q.total_bytes)) <= FILL'(BUF);
