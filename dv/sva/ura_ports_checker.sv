@@ -30,7 +30,10 @@ module ura_ports_checker
     input logic [1:0] m_axi_arburst,
     input logic m_axi_arvalid,
     input logic m_axi_arready,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
     input logic m_axi_rready,
+    input logic m_axi_bvalid,
     input logic m_axi_bready,
     input logic [URA_AXI_ID_BITS-1:0] m_axi_awid,
     input logic [URA_AXI_ADDR_BITS-1:0] m_axi_awaddr,
@@ -130,6 +133,25 @@ module ura_ports_checker
     end
   end
 
+  // Manager bursts from the address handshake to the RLAST beat or the B response
+  int unsigned m_reads_outstanding;
+  int unsigned m_writes_outstanding;
+  logic settled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_reads_outstanding <= 0;
+      m_writes_outstanding <= 0;
+      settled <= 1'b0;
+    end else begin
+      m_reads_outstanding <= m_reads_outstanding + int'(m_axi_arvalid && m_axi_arready)
+          - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      m_writes_outstanding <= m_writes_outstanding + int'(m_axi_awvalid && m_axi_awready)
+          - int'(m_axi_bvalid && m_axi_bready);
+      settled <= 1'b1;
+    end
+  end
+
   always @(*) begin
     rlast_known = (burst_len[s_axi_rid].size() != 0);
     rlast_expected = rlast_known && (beat_count[s_axi_rid] == burst_len[s_axi_rid][0]);
@@ -156,6 +178,11 @@ module ura_ports_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     outstanding == URA_AXI_OUTSTANDING |-> !s_axi_arready);
 
+  // An empty input register takes an AR whenever a slot is free
+  a_s_ar_taken_below_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && !prt_vc_ar_valid_t1 && outstanding < URA_AXI_OUTSTANDING |-> s_axi_arready);
+
   // Subordinate write channels
   a_s_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_wready |-> w_bursts_owed > 0);
@@ -166,6 +193,11 @@ module ura_ports_checker
   a_s_aw_held_at_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     writes_outstanding == URA_AXI_OUTSTANDING |-> !s_axi_awready);
+
+  a_s_aw_taken_below_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && !prt_vc_aw_valid_t1 && writes_outstanding < URA_AXI_OUTSTANDING
+        |-> s_axi_awready);
 
   a_s_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -185,6 +217,18 @@ module ura_ports_checker
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
+
+  // A burst on AWVALID counts against the bound, and an empty output register
+  // takes a record whenever a slot is free. ARVALID and AWVALID low mean the
+  // register is empty, because its spare entry only fills behind a valid one.
+  a_m_write_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_writes_outstanding + int'(m_axi_awvalid) <= URA_AXI_OUTSTANDING);
+
+  a_m_aw_taken_below_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && !lan_all_down && !m_axi_awvalid && m_writes_outstanding < URA_AXI_OUTSTANDING
+        |-> prt_vc_aw_ready_r6);
 
   a_m_w_behind_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,6 +258,15 @@ module ura_ports_checker
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
   ));
+
+  a_m_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_reads_outstanding + int'(m_axi_arvalid) <= URA_AXI_OUTSTANDING);
+
+  a_m_ar_taken_below_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && !lan_all_down && !m_axi_arvalid && m_reads_outstanding < URA_AXI_OUTSTANDING
+        |-> prt_vc_ar_ready_r6);
 
   // Records to the scheduler; a link-down may empty the registers
   a_vc_ar_stable :

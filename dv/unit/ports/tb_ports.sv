@@ -237,6 +237,10 @@ module tb_ports;
   bit mgr_traffic_on;
   bit vc_r_hold;
   bit mem_ar_hold;
+  bit mem_r_hold;
+  int unsigned vc_r_release;
+  int unsigned mem_r_release;
+  int unsigned mgr_len_max;
   int unsigned sub_len_max;
   int unsigned ready_percent;
 
@@ -377,6 +381,7 @@ module tb_ports;
       vc_owed[vc_r_index].beat++;
       if (vc_owed[vc_r_index].beat > vc_owed[vc_r_index].len) begin
         vc_owed.delete(vc_r_index);
+        if (vc_r_hold && vc_r_release != 0) vc_r_release--;
       end
       vc_r_valid = 1'b0;
     end
@@ -419,6 +424,7 @@ module tb_ports;
       mem_bursts[mem_r_index].beat++;
       if (mem_bursts[mem_r_index].beat > mem_bursts[mem_r_index].len) begin
         mem_bursts.delete(mem_r_index);
+        if (mem_r_hold && mem_r_release != 0) mem_r_release--;
       end
       mem_r_valid = 1'b0;
     end
@@ -474,7 +480,7 @@ module tb_ports;
 
     // Scheduler model on the subordinate side
     vc_prt_ar_ready_t1 = chance(ready_percent);
-    if (!vc_r_valid && !lan_all_down && !vc_r_hold && chance(60)) begin
+    if (!vc_r_valid && !lan_all_down && (!vc_r_hold || vc_r_release != 0) && chance(60)) begin
       index = pick_front(vc_owed);
       if (index >= 0) begin
         vc_r_valid = 1'b1;
@@ -493,7 +499,7 @@ module tb_ports;
 
     // Scheduler model on the manager side
     if (!mgr_ar_valid && mgr_traffic_on && !lan_all_down && chance(40)) begin
-      mgr_ar = random_ar(7);
+      mgr_ar = random_ar(mgr_len_max);
       mgr_ar_valid = 1'b1;
     end
     vc_prt_ar_valid_r6 = mgr_ar_valid;
@@ -502,8 +508,13 @@ module tb_ports;
 
     // Memory
     m_axi_arready = !mem_ar_hold && chance(ready_percent);
-    if (!mem_r_valid && chance(60)) begin
-      index = pick_front(mem_bursts);
+    // While responses are held, released bursts complete oldest first
+    if (!mem_r_valid && (!mem_r_hold || mem_r_release != 0) && chance(60)) begin
+      if (mem_r_hold) begin
+        index = (mem_bursts.size() != 0) ? 0 : -1;
+      end else begin
+        index = pick_front(mem_bursts);
+      end
       if (index >= 0) begin
         mem_r_valid = 1'b1;
         mem_r_index = index;
@@ -595,6 +606,9 @@ module tb_ports;
   bit wr_traffic_on;
   bit mgr_wr_traffic_on;
   bit vc_b_hold;
+  bit mem_b_hold;
+  int unsigned vc_b_release;
+  int unsigned mem_b_release;
   int unsigned wr_len_max;
 
   // Subordinate side, host writes in AW order and the scheduler model behind the port
@@ -788,6 +802,7 @@ module tb_ports;
     // Scheduler hands over a B record
     if (vc_b_valid && prt_vc_b_ready_r6) begin
       vc_writes.delete(vc_b_index);
+      if (vc_b_hold && vc_b_release != 0) vc_b_release--;
       vc_b_valid = 1'b0;
     end
 
@@ -860,6 +875,7 @@ module tb_ports;
       end
       mem_b_todo.delete(mem_b_index);
       mem_b_valid = 1'b0;
+      if (mem_b_hold && mem_b_release != 0) mem_b_release--;
     end
     if (prt_vc_b_valid_t1 && vc_prt_b_ready_t1 && !lan_all_down) begin
       check(vc_expect_b.size() != 0 && prt_vc_b_rec_t1 == vc_expect_b[0], "B record");
@@ -899,6 +915,7 @@ module tb_ports;
 
   task automatic wr_drive();
     int index;
+    bit b_free;
 
     // Host AW and W, W may be offered before its AW is taken
     if (host_aw_index == host_writes.size() && wr_traffic_on && host_wr_outstanding < 40 && chance(
@@ -931,7 +948,7 @@ module tb_ports;
     // Scheduler model on the subordinate side
     vc_prt_aw_ready_t1 = chance(ready_percent);
     vc_prt_w_ready_t1 = chance(ready_percent);
-    if (!vc_b_valid && !lan_all_down && !vc_b_hold && chance(50)) begin
+    if (!vc_b_valid && !lan_all_down && (!vc_b_hold || vc_b_release != 0) && chance(50)) begin
       index = pick_complete(vc_writes);
       if (index >= 0) begin
         vc_b_valid = 1'b1;
@@ -958,7 +975,8 @@ module tb_ports;
     // Memory
     m_axi_awready = !mem_ar_hold && chance(ready_percent);
     m_axi_wready = chance(ready_percent);
-    if (!mem_b_valid && mem_b_todo.size() != 0 && chance(50)) begin
+    b_free = !mem_b_hold || mem_b_release != 0;
+    if (!mem_b_valid && mem_b_todo.size() != 0 && b_free && chance(50)) begin
       index = $urandom % mem_b_todo.size();
       // Same-ID responses stay in order
       for (int i = 0; i < index; i++) begin
@@ -1476,9 +1494,11 @@ module tb_ports;
     wait_quiet(with_down ? "traffic with link-down" : "traffic");
   endtask
 
-  // Fill all 32 read slots and check the 33rd waits
+  // Fill all 32 read slots and check the 33rd waits until a read completes
   task automatic test_outstanding_bound();
+    int unsigned issued_before;
     vc_r_hold = 1'b1;
+    vc_r_release = 0;
     ready_percent = 100;
     sub_len_max = 0;
     sub_traffic_on = 1'b1;
@@ -1486,15 +1506,28 @@ module tb_ports;
     check(host_outstanding == URA_AXI_OUTSTANDING, $sformatf(
           "outstanding reads at the bound: %0d", host_outstanding));
     check(host_ar_valid && !s_axi_arready, "33rd read is held");
+
+    // Each completed read lets exactly one more in
+    for (int released = 1; released <= 3; released++) begin
+      issued_before = host_issued;
+      vc_r_release  = released;
+      repeat (100) @(negedge clk);
+      check(vc_r_release == 0 && host_issued == issued_before + released, $sformatf(
+            "reads taken after %0d completions: %0d", released, host_issued - issued_before));
+      check(host_outstanding == URA_AXI_OUTSTANDING && host_ar_valid && !s_axi_arready,
+            "read bound after completions");
+    end
     sub_traffic_on = 1'b0;
     vc_r_hold = 1'b0;
     wait_quiet("outstanding bound");
     ready_percent = 70;
   endtask
 
-  // Fill all 32 write slots and check the 33rd waits
+  // Fill all 32 write slots and check the 33rd waits until a write completes
   task automatic test_write_bound();
+    int unsigned issued_before;
     vc_b_hold = 1'b1;
+    vc_b_release = 0;
     ready_percent = 100;
     wr_len_max = 0;
     wr_traffic_on = 1'b1;
@@ -1502,9 +1535,121 @@ module tb_ports;
     check(host_wr_outstanding == URA_AXI_OUTSTANDING, $sformatf(
           "outstanding writes at the bound: %0d", host_wr_outstanding));
     check(s_axi_awvalid && !s_axi_awready, "33rd write is held");
+
+    // Each completed write lets exactly one more in
+    for (int released = 1; released <= 3; released++) begin
+      issued_before = host_wr_issued;
+      vc_b_release  = released;
+      repeat (100) @(negedge clk);
+      check(vc_b_release == 0 && host_wr_issued == issued_before + released, $sformatf(
+            "writes taken after %0d completions: %0d", released, host_wr_issued - issued_before));
+      check(host_wr_outstanding == URA_AXI_OUTSTANDING && s_axi_awvalid && !s_axi_awready,
+            "write bound after completions");
+    end
     wr_traffic_on = 1'b0;
     vc_b_hold = 1'b0;
     wait_quiet("write bound");
+    ready_percent = 70;
+    wr_len_max = 7;
+  endtask
+
+  // Manager reads toward memory, which takes every AR and holds back the R beats
+  task automatic test_mgr_read_bound();
+    int unsigned waited;
+    mem_r_hold = 1'b1;
+    mem_r_release = 0;
+    ready_percent = 100;
+    mgr_len_max = 3;
+    mgr_traffic_on = 1'b1;
+    repeat (300) @(negedge clk);
+    check(mem_bursts.size() == URA_AXI_OUTSTANDING, $sformatf(
+          "manager reads at the bound: %0d", mem_bursts.size()));
+    check(mgr_ar_valid && !prt_vc_ar_ready_r6 && !m_axi_arvalid, "33rd manager read is held");
+
+    // With ARREADY low, the read let in by one completion waits in the output
+    // register and still counts, so the one after it is refused
+    mem_ar_hold = 1'b1;
+    mem_r_release = 1;
+    waited = 0;
+    while (!m_axi_arvalid && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(m_axi_arvalid && mem_r_release == 0, "read after one completion reaches ARVALID");
+    repeat (30) @(negedge clk);
+    check(mem_bursts.size() == URA_AXI_OUTSTANDING - 1 && mem_expect_ar.size() == 1, $sformatf(
+          "manager reads with one on ARVALID: %0d issued, %0d waiting",
+          mem_bursts.size(),
+          mem_expect_ar.size()
+          ));
+    check(mgr_ar_valid && !prt_vc_ar_ready_r6, "manager read behind ARVALID is held");
+    mem_ar_hold = 1'b0;
+    repeat (30) @(negedge clk);
+    check(mem_bursts.size() == URA_AXI_OUTSTANDING && mem_expect_ar.size() == 0 && !m_axi_arvalid,
+          "manager read bound after ARVALID is taken");
+
+    // A few completions with ARREADY high refill exactly to the bound
+    for (int released = 2; released <= 4; released++) begin
+      mem_r_release = released;
+      repeat (100) @(negedge clk);
+      check(mem_r_release == 0 && mem_bursts.size() == URA_AXI_OUTSTANDING && !m_axi_arvalid,
+            $sformatf("manager reads after %0d completions: %0d", released, mem_bursts.size()));
+    end
+    mgr_traffic_on = 1'b0;
+    mem_r_hold = 1'b0;
+    wait_quiet("manager read bound");
+    ready_percent = 70;
+    mgr_len_max   = 7;
+  endtask
+
+  // Writes taken by memory and not yet answered
+  function automatic int unsigned mem_writes_open();
+    return mem_writes.size() + mem_b_todo.size();
+  endfunction
+
+  // Manager writes toward memory, which takes every AW and W and holds back the B responses
+  task automatic test_mgr_write_bound();
+    int unsigned waited;
+    mem_b_hold = 1'b1;
+    mem_b_release = 0;
+    ready_percent = 100;
+    wr_len_max = 3;
+    mgr_wr_traffic_on = 1'b1;
+    repeat (400) @(negedge clk);
+    check(mem_writes_open() == URA_AXI_OUTSTANDING, $sformatf(
+          "manager writes at the bound: %0d", mem_writes_open()));
+    check(mgr_aw_valid && !prt_vc_aw_ready_r6 && !m_axi_awvalid, "33rd manager write is held");
+
+    // The address hold also lowers AWREADY, so the write let in waits on AWVALID
+    mem_ar_hold = 1'b1;
+    mem_b_release = 1;
+    waited = 0;
+    while (!m_axi_awvalid && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(m_axi_awvalid && mem_b_release == 0, "write after one completion reaches AWVALID");
+    repeat (30) @(negedge clk);
+    check(mem_writes_open() == URA_AXI_OUTSTANDING - 1 && mem_expect_aw.size() == 1, $sformatf(
+          "manager writes with one on AWVALID: %0d issued, %0d waiting",
+          mem_writes_open(),
+          mem_expect_aw.size()
+          ));
+    check(mgr_aw_valid && !prt_vc_aw_ready_r6, "manager write behind AWVALID is held");
+    mem_ar_hold = 1'b0;
+    repeat (30) @(negedge clk);
+    check(mem_writes_open() == URA_AXI_OUTSTANDING && mem_expect_aw.size() == 0 && !m_axi_awvalid,
+          "manager write bound after AWVALID is taken");
+
+    for (int released = 2; released <= 4; released++) begin
+      mem_b_release = released;
+      repeat (100) @(negedge clk);
+      check(mem_b_release == 0 && mem_writes_open() == URA_AXI_OUTSTANDING && !m_axi_awvalid,
+            $sformatf("manager writes after %0d completions: %0d", released, mem_writes_open()));
+    end
+    mgr_wr_traffic_on = 1'b0;
+    mem_b_hold = 1'b0;
+    wait_quiet("manager write bound");
     ready_percent = 70;
     wr_len_max = 7;
   endtask
@@ -1703,6 +1848,13 @@ module tb_ports;
     sub_len_max = 7;
     vc_r_hold = 1'b0;
     mem_ar_hold = 1'b0;
+    mem_r_hold = 1'b0;
+    mem_b_hold = 1'b0;
+    vc_r_release = 0;
+    vc_b_release = 0;
+    mem_r_release = 0;
+    mem_b_release = 0;
+    mgr_len_max = 7;
     wr_traffic_on = 1'b0;
     mgr_wr_traffic_on = 1'b0;
     vc_b_hold = 1'b0;
@@ -1769,6 +1921,8 @@ module tb_ports;
     test_outstanding_bound();
     test_down_with_reads_outstanding();
     test_write_bound();
+    test_mgr_read_bound();
+    test_mgr_write_bound();
     test_down_with_writes_outstanding();
     repeat (10) test_ar_held_across_down();
     run_traffic(6000, 1'b1);
