@@ -19,7 +19,7 @@ VL_COMMON := -Wall --top-module ura_top rtl/lint.vlt -f $(RTL_F)
 VL_SIM := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -CFLAGS "-O2" -CFLAGS "-std=c++17"
 
-.PHONY: all lint elab test test-one units unit model mutants mutants-draw clean
+.PHONY: all lint elab test test-one regress units unit synth model mutants mutants-draw clean
 
 all: lint test elab
 
@@ -52,19 +52,19 @@ regress: $(BUILD)/tb/Vtb_top units
 		--units "$(UNITS)" --build $(BUILD)
 
 # Unit testbenches: dv/unit/<unit>/tb.f with top module tb_<unit>
-define unit_build
-	mkdir -p $(BUILD)/unit/$(1)
-	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/unit/$(1) --top-module tb_$(1) -o Vtb_$(1) \
-		-f dv/unit/$(1)/tb.f > $(BUILD)/unit/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(1)/build.log; exit 1)
-endef
+units: $(addprefix unit-build-,$(UNITS))
 
-units:
-	$(foreach u,$(UNITS),$(call unit_build,$(u))
-	)
+unit-build-%:
+	mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
+		-f dv/unit/$*/tb.f > $(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 
-unit:
-	$(call unit_build,$(UNIT))
+unit: unit-build-$(UNIT)
 	$(BUILD)/unit/$(UNIT)/Vtb_$(UNIT) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Synthesis and timing on IHP SG13G2, outside CI
+synth:
+	$(MAKE) -C syn synth
 
 # Murphi protocol models, outside CI
 model:

@@ -312,7 +312,9 @@ carries no strobes, rebuilds from zero. A stream chunk holds up to 57 bytes. A
 ``count`` of zero means a full chunk (51 bytes in a middle chunk with FEC on,
 57 with FEC off; 50 and 56 in a first chunk). ``sop`` means a packet starts at
 chunk byte ``split``, with its 8-byte timestamp first. Bytes before ``split``
-end the previous packet. ``eop`` means the last byte of the chunk ends a packet.
+end the previous packet. ``eop`` means the last byte of the chunk ends a packet. A packet's timestamp
+always lies wholly inside the chunk that starts the packet, and a chunk with
+``sop`` and ``split`` zero is sent only when no packet is open.
 
 Default slot layouts
 ~~~~~~~~~~~~~~~~~~~~
@@ -546,6 +548,16 @@ while 63 flits are unacknowledged or a replay runs. A NAK is always sent at the
 next flit slot, ahead of replay and new data. When a side has nothing else to
 send, it sends a NULL flit.
 
+The following cases are settled as well:
+
+* ``ACK_TIMEOUT`` or ``NAK_TIMEOUT`` set to 0 turns that timer off, and
+  ``TRAIN_TIMEOUT`` set to 0 turns off the training timeout.
+* A NAK whose E equals N ends a running replay and replays nothing.
+* The ACK timer does not expire in a cycle where O moves.
+* A pending NAK is withdrawn when flit E is accepted before the NAK is sent.
+* A NAK that arrives in the same cycle as a new DATA flit is sent is compared
+  against N before that flit, so it does not cause that flit to be replayed.
+
 Errors and reset
 ----------------
 
@@ -579,7 +591,9 @@ When the link goes to DOWN with transfers outstanding:
   and holds an AW it has put on AWVALID until it is accepted, so write data can
   never be left in memory without its address. The subordinate accepts W beats
   only after their AW, for the same reason.
-* stream and message data in flight is dropped and counted. The stream output
+* stream and message data in flight is dropped and counted. While the link
+  is DOWN, the stream and message inputs accept transfers and drop them.
+  Messages already offered at ``msg_out`` stay there until taken. The stream output
   closes an open packet with a ``tlast`` beat counted as truncated, and the
   stream input discards beats up to the ``tlast`` of a packet that was open.
 
