@@ -1,0 +1,311 @@
+Synthesis and timing
+====================
+
+We synthesize the whole of ``ura_top`` with the stock OpenROAD flow on IHP
+SG13G2 and time the netlist with OpenSTA before placement. The run stops after
+synthesis, so the numbers below carry no wire delay, no clock tree and no
+placement-driven sizing. They show which paths are deep and which nets are
+wide, not whether the block closes timing after layout.
+
+Running it
+----------
+
+From the repository root::
+
+   make -C syn synth
+   make -C syn synth RTL_REV=HEAD
+
+The first copies the working tree's ``rtl/`` into a scratch folder and
+synthesizes that copy, so edits made during the run cannot mix two versions of
+a file into one netlist. The second takes the RTL of a commit instead, which is
+what we use when the working tree is in the middle of an edit. The run takes
+about 21 minutes on 8 cores, of which the Yosys step takes 17.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - variable
+     - default
+     - meaning
+   * - ``SYN_BUILD``
+     - ``build/syn``
+     - flow work folder (results, logs, reports)
+   * - ``SNAPSHOT``
+     - ``/tmp/ura_syn_snapshot``
+     - scratch copy of ``rtl/``
+   * - ``RTL_REV``
+     - empty
+     - commit to synthesize instead of the working tree
+   * - ``FLOW_HOME``, ``PDK_ROOT``
+     - ``/opt/orfs/flow``, ``/opt/pdk``
+     - OpenROAD-flow-scripts and the PDK
+   * - ``NUM_CORES``
+     - ``nproc``
+     - threads given to the flow
+
+Reports are written to ``build/syn/reports/ihp-sg13g2/ura_top/base``.
+``sta_summary.txt`` holds the tables of this page. ``synth_stat.txt`` is the
+Yosys cell count per unit, the ``*_setup_slow.rpt`` and ``*_hold_fast.rpt``
+files hold the full path reports, and ``sta_*_paths.txt`` lists every pin of
+the ten worst paths.
+
+Flow settings
+-------------
+
+There is one ``syn/config.mk`` and one ``syn/constraint.sdc`` for the whole
+design. The top module is ``ura_top`` and the file list is ``rtl/ura_top.f``,
+read with ``URA_SRAM_MACROS`` defined so that the RAM wrappers instantiate
+``RM_IHPSG13_1P_64x64_c2_bm_bist`` and ``RM_IHPSG13_2P_64x32_c2``. Their LEF,
+GDS and Liberty views come from the PDK's ``sg13g2_sram`` library.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - setting
+     - value
+     - reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - reads the packages and packed structs of the RTL as written
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - the generic pass otherwise maps adders to ripple chains before the
+       speed script sees them
+   * - ``SYNTH_KEEP_MODULES``
+     - the seven unit modules
+     - cells and slack can be reported per unit, at the cost of optimization
+       across unit ports
+   * - ``SYNTH_CANONICALIZE_TCL``
+     - ``syn/canonicalize.tcl``
+     - slang names each unit module after its instance (``ura_vc$ura_top.u_vc``),
+       so the script renames them to be kept by name. It also handles the
+       microcode ROM (below)
+   * - ``CORNERS``
+     - ``slow fast``
+     - setup at 1.08 V and 125 C, hold at 1.32 V
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2
+     - margin for the hold repair of the later layout steps
+   * - ``TMPDIR``
+     - ``/tmp``
+     - Yosys abc hangs when the temporary path is long
+
+The flow refuses any inferred memory over 4,096 bits, and we keep that limit.
+The formatter microcode ROM (``FMT_ROM`` in ``ura_fmt_rom_pkg``, 256 words of
+107 bits at the measured commit) is a constant table that the architecture
+wants as logic, but Yosys would infer it as a 27,392-bit ROM and the run would
+stop. ``syn/canonicalize.tcl`` therefore expands the indexed selects of
+``ura_fmt`` into multiplexers (``bmuxmap``) before synthesis, so the ROM is
+never formed and its constants fold into logic. Every other array is still
+checked. The largest one left is the parser payload FIFO (8 words of 465 bits,
+3,720 bits).
+
+Constraints
+-----------
+
+One clock ``clk`` is defined on port ``clk`` at 15.625 ns (64 MHz). Every other
+input has an input delay and every output an output delay of at most 30% of
+the period (4.688 ns) and at least 0 ns. This is the specification's
+assumption that the logic outside the block uses at most 30% of the cycle on
+each side. Ports have no driving cell and no load, so their transitions are
+ideal.
+
+``rst_n`` keeps these input delays and its recovery and removal checks. It is
+asserted asynchronously, but we assume it is released in step with ``clk``
+outside the block. No path is declared false.
+
+Timing method
+-------------
+
+``syn/sta.tcl`` reads the synthesized database with the slow and fast Liberty
+files and the SDC, with an ideal clock and no parasitics. It times the netlist
+twice:
+
+* as synthesized, where register outputs with a large fanout are unbuffered;
+* after ``repair_design -pre_placement`` with a fanout limit of 16, which
+  buffers those nets as the first repair of a layout run would. It does not
+  size cells for timing.
+
+The second pass is the estimate the units should be measured against. The
+first shows the nets that need buffering or duplicated registers. Setup is
+checked at the slow corner and hold at the fast corner. The slack of a unit is
+the worst slack of the data endpoints it captures, and ``io`` stands for output
+ports. Recovery checks at the ``RESET_B`` pins are listed on their own.
+
+Results
+-------
+
+Measured by ``make -C syn synth RTL_REV=d257af6``. Cell counts and areas are
+from Yosys with the typical library, and the area includes the SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 12 10 19 19
+
+   * - unit
+     - cells
+     - area (um2)
+     - registers
+     - macros
+     - WNS as synthesized (ns)
+     - WNS buffered (ns)
+   * - ``ura_ports``
+     - 133,791
+     - 1,760,000
+     - 12,873
+     - 0
+     - 4.725
+     - 4.993
+   * - ``ura_vc``
+     - 78,855
+     - 2,430,000
+     - 8,511
+     - 25
+     - 8.839
+     - 9.442
+   * - ``ura_fmt``
+     - 38,231
+     - 533,000
+     - 2,081
+     - 0
+     - 0.385
+     - 1.382
+   * - ``ura_prs``
+     - 83,883
+     - 1,330,000
+     - 4,260
+     - 0
+     - -36.255
+     - 1.905
+   * - ``ura_itg``
+     - 52,956
+     - 662,000
+     - 1,126
+     - 0
+     - 2.263
+     - 6.217
+   * - ``ura_rty``
+     - 4,313
+     - 448,000
+     - 138
+     - 8
+     - 5.356
+     - 6.478
+   * - ``ura_lan``
+     - 76,742
+     - 1,150,000
+     - 8,524
+     - 0
+     - 1.575
+     - 3.085
+   * - output ports
+     -
+     -
+     -
+     -
+     - 4.311
+     - 4.310
+   * - ``ura_top``
+     - 468,771
+     - 8,310,000
+     - 37,513
+     - 33
+     - -36.255
+     - 1.382
+
+Hold slack at the fast corner is 0.063 ns as synthesized and 0.184 ns after
+buffering. The ``rst_n`` recovery slack (10.3 ns) means little here, because
+the port has no driver and the reset net has no real buffer tree.
+
+As synthesized, 537 endpoints of ``ura_prs`` fail, all of them behind the
+payload FIFO read pointers (``u_fifo.read_ptr_q`` and ``read_next_ptr_q``),
+whose bits drive 683 to 1,004 loads each. The 33 ns clock-to-output delay of
+such a register is only a missing buffer tree, and the buffered pass meets
+timing everywhere. The ten worst buffered paths are these (one per register
+bus):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 8 8 68
+
+   * - rank
+     - slack (ns)
+     - cells
+     - levels
+     - start and end
+   * - 1
+     - 1.382
+     - 66
+     - 27
+     - ``phy_tx_ready`` to ``u_fmt/u_pack.window_q``
+   * - 2
+     - 1.728
+     - 65
+     - 27
+     - ``phy_tx_ready`` to ``u_fmt/u_pack.slot_skip_q``
+   * - 3
+     - 1.815
+     - 63
+     - 28
+     - ``phy_tx_ready`` to ``u_fmt/u_pack.fill_q``
+   * - 4
+     - 1.897
+     - 63
+     - 28
+     - ``phy_tx_ready`` to ``u_fmt/u_pack.overflow_end_q``
+   * - 5
+     - 1.905
+     - 89
+     - 22
+     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/prs_vc_rec_r6``
+   * - 6
+     - 2.042
+     - 90
+     - 23
+     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/prs_vc_chan_r6``
+   * - 7
+     - 2.119
+     - 88
+     - 22
+     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/frame_pos_r5``
+   * - 8
+     - 2.152
+     - 88
+     - 21
+     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/u_fifo.count``
+   * - 9
+     - 2.161
+     - 89
+     - 21
+     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/u_fifo.read_next_ptr_q``
+   * - 10
+     - 2.257
+     - 89
+     - 23
+     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/frame_state_r5``
+
+The cells column counts every cell on the path after the launching register,
+and the levels column leaves out the buffers. Two structures account for all
+ten. On the transmit side, ``phy_tx_ready`` enters 4.7 ns into the cycle and
+passes through ``lan_rty_ready_t3`` and the retry send decision into the
+formatter's packing window (ranks 1 to 4). On the receive side, the parser
+frames and extracts from the two oldest payload FIFO words, read through an
+8-to-1 multiplexer of 465-bit words, and the pop count it computes feeds the
+same pointers back (ranks 5 to 10).
+
+The margin of 1.4 ns is what placement and wiring have to fit into, and at
+this size they will take more. Registering ``phy_tx_ready`` in the lanes unit,
+so that ``lan_rty_ready_t3`` comes from a register, removes the input delay
+from the first group. A register stage for the FIFO head and next words ahead
+of the r5 framer, with duplicated read pointers, shortens the second.
+
+What was not run
+----------------
+
+Only synthesis and pre-placement timing were run. There was no floorplan,
+placement, clock tree, routing or parasitic extraction, no hold repair, no
+typical corner and no gate-level simulation of the netlist. At 469,000 cells
+and 8.3 mm2 the design is far past the size that the flow routes as one block,
+so a layout run will have to go unit by unit or at reduced sizes.

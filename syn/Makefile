@@ -1,0 +1,59 @@
+# Synthesis and pre-placement timing of ura_top on IHP SG13G2
+
+FLOW_HOME ?= /opt/orfs/flow
+PDK_ROOT ?= /opt/pdk
+REPO := $(abspath ..)
+SYN_DIR := $(abspath .)
+SYN_BUILD ?= $(REPO)/build/syn
+SNAPSHOT ?= /tmp/ura_syn_snapshot
+RTL_REV ?=
+NUM_CORES ?= $(shell nproc)
+OPENROAD ?= openroad
+
+# Yosys abc hangs when TMPDIR is long
+export TMPDIR := /tmp
+export FLOW_HOME PDK_ROOT NUM_CORES
+export URA_SNAPSHOT := $(SNAPSHOT)
+export URA_SYN_BUILD := $(SYN_BUILD)
+
+DESIGN_CONFIG := $(SYN_DIR)/config.mk
+include $(DESIGN_CONFIG)
+
+ORFS := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
+	WORK_HOME=$(SYN_BUILD)
+RESULTS := $(SYN_BUILD)/results/ihp-sg13g2/ura_top/base
+REPORTS := $(SYN_BUILD)/reports/ihp-sg13g2/ura_top/base
+export URA_RESULTS := $(RESULTS)
+export URA_REPORTS := $(REPORTS)
+
+.PHONY: synth snapshot netlist timing clean
+
+synth: timing
+
+# The RTL is copied first so that edits in the tree during a run cannot mix
+# two versions of a file into one netlist. RTL_REV takes a commit instead of
+# the working tree.
+snapshot:
+	rm -rf $(SNAPSHOT)
+	mkdir -p $(SNAPSHOT) $(SYN_BUILD)
+ifeq ($(RTL_REV),)
+	cp -r $(REPO)/rtl $(SNAPSHOT)/rtl
+	git -C $(REPO) rev-parse HEAD > $(SYN_BUILD)/snapshot_base.txt
+	git -C $(REPO) status --short rtl >> $(SYN_BUILD)/snapshot_base.txt
+else
+	git -C $(REPO) archive $(RTL_REV) rtl | tar -x -C $(SNAPSHOT)
+	git -C $(REPO) rev-parse $(RTL_REV) > $(SYN_BUILD)/snapshot_base.txt
+endif
+	cd $(SNAPSHOT) && sh $(SYN_DIR)/expand_filelist.sh rtl/ura_top.f > $(SYN_BUILD)/files.txt
+
+netlist: snapshot
+	rm -rf $(RESULTS) $(SYN_BUILD)/logs $(REPORTS) $(SYN_BUILD)/objects
+	$(ORFS) synth
+
+timing: netlist
+	mkdir -p $(REPORTS)
+	cd $(SYN_BUILD) && $(OPENROAD) -no_init -exit \
+		-log $(REPORTS)/sta.log $(SYN_DIR)/sta.tcl
+
+clean:
+	rm -rf $(SYN_BUILD) $(SNAPSHOT)
