@@ -18,14 +18,22 @@ Pipeline
 
 When ``vc_fmt_valid_t1`` and ``fmt_vc_ready_t1`` are both high, the record and
 the first word of its program are registered at the end of t1. The entry point
-depends only on the channel and ``lan_all_fec_mode``, so the ROM read is a
-constant lookup on ``vc_fmt_chan_t1``. The record count of the word and the
-slot and bulk lengths that depend on it are worked out in the same cycle and
-registered with the word. For a new record the count is cut by the entry word
-of every channel, fixed in logic, so it does not wait for the ROM read. In t2
-the word executes and the slot is merged into the window, which is registered
-at the end of t2. The front flit is offered on ``fmt_rty_valid_t3`` in the next
-cycle.
+depends on the channel, ``lan_all_fec_mode`` and, for a stream record, the
+chunk kind decoded from the control bits in lane 7. Every entry word is kept in
+a 128-entry constant table indexed by ``{lan_all_fec_mode, vc_fmt_chan_t1,
+chunk kind}``, so a new record does not go through the ROM read at all. The
+record count of the word and the slot and bulk lengths that depend on it are
+worked out in the same cycle and registered with the word. For a new record the
+count is cut by every entry word in parallel, each word fixed in logic, and the
+chunk kind only selects among the results. In t2 the word executes and the slot
+is merged into the window, which is registered at the end of t2. The front
+flit is offered on ``fmt_rty_valid_t3`` in the next cycle.
+
+The chunk decode shares t1 with the scheduler's grant, so it is kept to
+compares of record bits with constants: a zero test on the 6-bit count and
+split fields, sop and eop, and the upper four count bits against 13. The
+longest path of the unit in generic synthesis did not grow with it (see
+Verification).
 
 The next slot's first word is fetched while the last word of the current one
 executes, so one-word programs give one slot a cycle. A word that is not the
@@ -33,7 +41,7 @@ last of its program holds ``fmt_vc_ready_t1`` low while the sequencer reads the
 following word.
 
 A compare-branch resolves late in t2, after the 512-bit rotator. When it is
-taken, the word's bulk move, type nibble, slot length and end flag are annulled
+taken, the word's bulk move, slot header, slot length and end flag are annulled
 and the target word is read from the ROM in the following cycle, which is the
 one bubble. A record accepted in the same cycle as the taken branch waits in a
 hold register, and dispatch stays stopped until it has been issued. A partial
@@ -43,9 +51,9 @@ bubble and the target word.
 Microcode word
 --------------
 
-A word is 107 bits wide (``fmt_word_t`` in the ROM package). The field op and
+A word is 124 bits wide (``fmt_word_t`` in the ROM package). The field op and
 the bulk move of one word act on the same record and slot, and their results
-are OR-ed together with the type nibble, so a program keeps them apart.
+are OR-ed together with the slot header, so a program keeps them apart.
 
 .. list-table::
    :header-rows: 1
@@ -55,14 +63,18 @@ are OR-ed together with the type nibble, so a program keeps them apart.
      - bits
      - meaning
    * - end_prog
-     - 106
+     - 123
      - last word of the program
    * - slot_start
-     - 105
-     - opens the slot: writes the type nibble and fixes the slot length
-   * - slot_type
-     - 104:101
-     - type nibble written to slot bits 3:0
+     - 122
+     - opens the slot: writes the slot header and fixes the slot length
+   * - slot_head
+     - 121:106
+     - header immediate written to slot bits 15:0, the type nibble in bits 3:0
+   * - head_ctrl_width
+     - 105:101
+     - number of record lane 7 bits (0 to 22) written to slot bits 4 up with
+       the header
    * - len_base
      - 100:95
      - slot length in bytes
@@ -148,6 +160,13 @@ The bulk mover is a byte rotator of the record by ``bulk_dst - bulk_src`` with a
 byte mask, and it runs beside the field unit in the same stage. Everything
 written is clipped to the slot length.
 
+The slot header is written only by a start word. It is ``slot_head``, OR-ed
+with the low ``head_ctrl_width`` bits of record lane 7 shifted up to slot bit
+4. That second part needs no rotator because every stream slot that carries
+control bits has them at slot bit 4, taken from lane 7 bit 0. It lets a stream
+program keep its field op for chunk bytes. The header immediate also carries
+constant bits above the type nibble, as the first chunk does.
+
 The slot length of a start word is ``len_base``, plus the count if
 ``len_add_count`` is set. Later words of the same program write into the slot
 that the start word opened.
@@ -157,8 +176,8 @@ The count is the ``count_width``-bit record field at ``count_bit``, saturated at
 ROM check bound a slot whose length comes from the record, because a record
 field of six bits could otherwise ask for 63 bytes. The count branch tests the
 field before saturation and shares ``target`` with the compare-branch. It lets
-a word branch while its field op is busy with an insert, as the FEC-off middle
-chunk below does, and it resolves early in t2 because the count is registered.
+a word branch while its field op is busy with an insert, as the dense W word
+below does, and it resolves early in t2 because the count is registered.
 
 Entry points
 ------------
@@ -192,20 +211,37 @@ FEC-off entry is 0x80 higher.
      - 0x04
      - 0x58
      - type 6
-   * - stream chunk
-     - 0x20
-     - 0x20
-     - type 7, 8, 9 or 11
    * - MSG
      - 0x06
      - 0x60
      - type 10
+   * - stream middle chunk
+     - 0x20
+     - 0x20
+     - type 8
+   * - stream first chunk
+     - 0x21
+     - 0x21
+     - type 7
+   * - stream last chunk
+     - 0x22, or 0x24 with a count of 52 to 55
+     - 0x22, or 0x24
+     - type 9
+   * - stream full-control chunk
+     - 0x23, or 0x25 with a count of 52 to 55
+     - 0x23, or 0x25
+     - type 11
+
+A count of 52 to 55 picks a different program only with FEC off, because with
+FEC on a last or full-control chunk never holds more than 49 bytes. The FEC-on
+words at 0x24 and 0x25 are unused.
 
 Stream chunk programs
 ---------------------
 
-A stream record becomes one of four chunk slots, chosen from the control bits
-in lane 7 of the record.
+A stream record becomes one of four chunk slots. The kind is decoded from the
+control bits in lane 7 of the record (bit 8 sop, bit 9 eop, bits 15:10 count,
+bits 21:16 split) while the entry word is picked, so no program branches.
 
 .. list-table::
    :header-rows: 1
@@ -227,11 +263,8 @@ in lane 7 of the record.
      - full control, type 11
      - 4 + count
 
-The middle chunk is the common case, so its word is the entry word and the
-other kinds are reached by branching out of it. With FEC on the entry word
-moves 51 chunk bytes and compares lane 7 bits 15:8 (sop, eop and count) with
-zero, branching when any is set. Two compare words then find a first or last
-chunk, and the full-control word is the fall-through.
+Every chunk kind is one word in both FEC modes, so stream records run at one a
+cycle whatever their mix. With FEC on the bulk mover carries all chunk bytes.
 
 .. list-table::
    :header-rows: 1
@@ -240,34 +273,30 @@ chunk, and the full-control word is the fall-through.
    * - address
      - word (FEC on)
    * - 0x20
-     - end_prog, slot_start, slot_type 8, len_base 52, bulk 51 bytes from 0 to
-       1, compare-branch on record bits 456 to 463, not equal to 0, target 0x21
+     - end_prog, slot_start, head 0x0008, len_base 52, bulk 51 bytes from 0 to 1
    * - 0x21
-     - compare-branch on record bits 456 to 469, equal to 1 (sop alone), target
-       0x24
+     - end_prog, slot_start, head 0x1007, len_base 52, bulk 50 bytes from 0 to 2
    * - 0x22
-     - compare-branch on record bits 456 to 457, equal to 2 (eop alone), target
-       0x25
+     - end_prog, slot_start, head 0x0009 with 16 control bits, len_base 3 plus
+       the count (record bit 458, 6 bits, saturated at 49), bulk of count bytes
+       from 0 to 3
    * - 0x23
-     - end_prog, slot_start, slot_type 11, len_base 4 plus the count (record bit
-       458, 6 bits, saturated at 48), bulk of count bytes from 0 to 4, insert
-       record bits 448 to 469 at slot bit 4
-   * - 0x24
-     - end_prog, slot_start, slot_type 7, len_base 52, bulk 50 bytes from 0 to
-       2, insert record bits 448 to 456 at slot bit 4
-   * - 0x25
-     - end_prog, slot_start, slot_type 9, len_base 3 plus the count (saturated at
-       49), bulk of count bytes from 0 to 3, insert record bits 448 to 463 at
-       slot bit 4
+     - end_prog, slot_start, head 0x000B with 22 control bits, len_base 4 plus
+       the count (saturated at 48), bulk of count bytes from 0 to 4
 
-With FEC off a middle chunk carries 57 bytes, five more than the bulk mover
-can move, so its entry word inserts chunk bytes 52 to 56 with the field op and
-tests the control byte with a count branch instead of a compare. The first
-chunk (56 bytes) takes a second word for its last four bytes. Last and
-full-control chunks with a count of 52 or more go to two-word programs. Their
-start word moves 52 bytes and sets the length from the low two count bits,
-which hold the count less 52 for counts 52 to 55, and the second word moves
-those remaining bytes.
+The first chunk writes its control bits as a constant. Lane 7 bits 8:0 of a
+first chunk are always 0x100, sop set over an empty chunk byte 56, because the
+stream front end leaves every byte past the ones a chunk carries at zero. The
+header 0x1007 is that value at slot bit 4 beside type 7.
+
+With FEC off a chunk can carry up to five bytes more than the bulk mover
+reaches, and the field op inserts them. The middle chunk inserts chunk bytes 52
+to 56 and the first chunk inserts bytes 52 to 55. Last and full-control chunks
+of up to 51 bytes need no insert. For counts of 52 to 55 the entry decode picks
+a tail program instead. Its length is a constant plus the low two count bits,
+which hold the count less 52, and it inserts chunk bytes 52 up to the end of
+the payload. For a count below the maximum the insert runs past the slot end
+and the clip drops those bits, which are zero in the record anyway.
 
 .. list-table::
    :header-rows: 1
@@ -276,71 +305,36 @@ those remaining bytes.
    * - address
      - word (FEC off)
    * - 0xA0
-     - end_prog, slot_start, slot_type 8, len_base 58, bulk 52 bytes from 0 to
-       1, insert record bits 416 to 455 at slot bit 424, count branch on record
-       bits 456 to 463, target 0xA1
+     - end_prog, slot_start, head 0x0008, len_base 58, bulk 52 bytes from 0 to
+       1, insert record bits 416 to 455 at slot bit 424
    * - 0xA1
-     - compare-branch on record bits 456 to 469, equal to 1, target 0xA8
+     - end_prog, slot_start, head 0x1007, len_base 58, bulk 52 bytes from 0 to
+       2, insert record bits 416 to 447 at slot bit 432
    * - 0xA2
-     - compare-branch on record bits 456 to 457, equal to 2, target 0xAA
+     - end_prog, slot_start, head 0x0009 with 16 control bits, len_base 3 plus
+       the count (saturated at 52), bulk of count bytes from 0 to 3
    * - 0xA3
-     - compare-branch on record bits 460 to 463 (count bits 5:2), equal to 13,
-       target 0xA6
+     - end_prog, slot_start, head 0x000B with 22 control bits, len_base 4 plus
+       the count (saturated at 52), bulk of count bytes from 0 to 4
    * - 0xA4
-     - end_prog, slot_start, slot_type 11, len_base 4 plus the count (saturated
-       at 52), bulk of count bytes from 0 to 4, insert record bits 448 to 469 at
-       slot bit 4
-   * - 0xA6
-     - slot_start, slot_type 11, len_base 56 plus the count (record bit 458, 2
-       bits, saturated at 2), bulk 52 bytes from 0 to 4, insert record bits 448
-       to 469 at slot bit 4
-   * - 0xA7
-     - end_prog, bulk of count bytes (2 bits, saturated at 2) from 52 to 56
-   * - 0xA8
-     - slot_start, slot_type 7, len_base 58, bulk 52 bytes from 0 to 2, insert
-       record bits 448 to 456 at slot bit 4
-   * - 0xA9
-     - end_prog, insert record bits 416 to 447 at slot bit 432
-   * - 0xAA
-     - compare-branch on record bits 460 to 463, equal to 13, target 0xAC
-   * - 0xAB
-     - end_prog, slot_start, slot_type 9, len_base 3 plus the count (saturated at
-       52), bulk of count bytes from 0 to 3, insert record bits 448 to 463 at
-       slot bit 4
-   * - 0xAC
-     - slot_start, slot_type 9, len_base 55 plus the count (2 bits, saturated at
-       3), bulk 52 bytes from 0 to 3, insert record bits 448 to 463 at slot bit 4
-   * - 0xAD
-     - end_prog, bulk of count bytes (2 bits, saturated at 3) from 52 to 55
+     - end_prog, slot_start, head 0x0009 with 16 control bits, len_base 55 plus
+       the count (record bit 458, 2 bits, saturated at 3), bulk 52 bytes from 0
+       to 3, insert record bits 416 to 439 at slot bit 440
+   * - 0xA5
+     - end_prog, slot_start, head 0x000B with 22 control bits, len_base 56 plus
+       the count (2 bits, saturated at 2), bulk 52 bytes from 0 to 4, insert
+       record bits 416 to 431 at slot bit 448
 
-Every taken branch costs one bubble, so only the middle chunk runs at one
-record a cycle. The other kinds hold dispatch for the cycles below.
+Note that the full-control chunk is the common case of the tail programs. When
+the front end joins two packets with FEC off it fills the chunk to 54 bytes,
+which a word with the control bits in its field op could not carry in one
+cycle.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - chunk
-     - FEC on
-     - FEC off
-   * - middle
-     - 1
-     - 1
-   * - first
-     - 5
-     - 6
-   * - last
-     - 6
-     - 7, or 9 with a count of 52 or more
-   * - full control
-     - 5
-     - 6, or 8 with a count of 52 or more
-
-Note that at 16 lanes and 2.048 Gb/s the link takes a flit every cycle and a
-FEC-on chunk fills a flit, so every cycle above one becomes a NULL flit. When
-the stream front end joins packets with full-control chunks, a 1 KB packet of
-about 20 chunks loses four flit slots. At lower lane rates and widths the
-window absorbs the extra cycles.
+For example, at 16 lanes and 2.048 Gb/s the link takes a flit every cycle. A
+1 KB packet sent back to back with others becomes one first or full-control
+chunk, about 19 middle chunks and sometimes a last chunk. Every chunk takes
+one cycle and one flit, so no NULL flit is sent between the chunks of a
+stream.
 
 Example program
 ---------------
@@ -478,10 +472,11 @@ ROM check
 
 No program may write past one payload. ``ura_fmt`` evaluates its ROM at
 elaboration and stops with ``$fatal`` if any word can open a slot of zero length
-or longer than its half's payload, move or insert past its slot (or past the
-payload, for a word that does not open a slot), move more than 52 bytes, read
-past the record, or branch into the other half. Lengths taken from the record
-are bounded by the count saturation. Slang and ``verilator --lint-only`` fail
+or longer than its half's payload, write a header past its shortest slot or
+take more than 22 control bits, move or insert past the longest slot it can
+open (or past the payload, for a word that does not open a slot), move more
+than 52 bytes, read past the record, or branch into the other half. Lengths
+taken from the record are bounded by the count saturation. Slang and ``verilator --lint-only`` fail
 on it, so ``make lint`` fails. The unit testbench also walks every program path
 of both sets from every entry point with its own code and fails on the same
 faults, because the simulation build is run with ``-Wno-fatal``.
@@ -499,7 +494,9 @@ in both flits in the same cycle, and so does a field whose bits cross it.
 ``fmt_rty_valid_t3`` is high when the front flit holds at least one slot byte
 and no multi-word program is still writing a slot that starts in it. A
 multi-word program may open its slot in a front flit that is already valid,
-which then drops ``fmt_rty_valid_t3`` until the program ends. When
+which then drops ``fmt_rty_valid_t3`` until the program ends. None of the
+current programs writes after its start word, so this case is kept for future
+microcode. When
 ``rty_fmt_take_t3`` is high with it, the front flit leaves as it is, its unused
 tail reading as a NOP slot, and the back flit moves to the front. A take while
 valid is low has no effect. With FEC on, payload bytes 52 to 57 are driven to
@@ -525,15 +522,19 @@ that is when no later word of a program is due, no branch target is being read
 and the hold register is empty. It comes from registers only. A program starts
 only when the window has room for the longest slot it can open. That bound is
 found for every ROM address at elaboration by following end flags and branch
-targets, and it is 52 bytes (FEC on) or 58 bytes (FEC off) for a stream record
-and 19 bytes or less for the others. The room uses the fill pointer after this
+targets, and the entry table carries it with each entry word. It is 52 bytes
+for every stream program with FEC on. With FEC off it is 55 bytes for a short
+last chunk, 56 for a short full-control chunk and 58 for the others, and it is
+19 bytes or less for the AXI and message records. The room uses the fill pointer after this
 cycle's take, the length bound of the slot now executing and seven bytes for a
 possible credit block, and the take only selects between two precomputed
 results. A record whose program does not fit waits in the hold register, like
 one accepted in the cycle of a taken branch. With a take in every cycle,
 one-word programs and no credit block due, a record is accepted and started in
 every cycle. While a block is due and not yet reserved, back-to-back chunks of
-one payload wait a cycle.
+one payload wait a cycle. The flit sent in that cycle carries only the seven
+bytes that the block pushed out of the one before it. With a block every 16
+flits this costs about one cycle in 18 (see the measurements below).
 
 Link down and errors
 --------------------
@@ -541,7 +542,9 @@ Link down and errors
 While ``lan_all_down`` is high the window, the fill pointer, the credit flags,
 the accumulator, the hold register and the sequencer are cleared, and
 ``fmt_vc_ready_t1`` is low. ``fmt_csr_evt.rom_overrun`` pulses for one cycle if
-an executed word writes past its slot or the slot would run past the window.
+an executed word opens a slot of zero length or longer than a payload, moves
+bytes past its slot, inserts past the longest slot it can open, or the slot
+would run past the window.
 The ROM check makes this impossible with a correct ROM, and the unit checker
 asserts that it never pulses.
 
@@ -557,14 +560,27 @@ stream from the flits handed over, skipping credit blocks and NOP padding, and
 compares it byte by byte with slot images from its own encoder of the layout
 tables. Each encoded slot is also parsed with a model of the parser loaded
 through the firmware calls above, which must give the slot's length and rebuild
-the record (for a stream chunk, the bytes the slot carries).
+the record (for a stream chunk, the bytes the slot carries). Like the stream
+front end, the testbench leaves chunk byte 56 of a first chunk at zero.
 
 Directed cases cover the latency of every kind, 300 cycles of one-word records
 and one flit a cycle, the longest slot of each chunk kind and a partial W slot
 at every payload offset, slots running into a credit flit, link down and reset
 in mid-traffic with a record in the first cycle after each. The execute stage
 is also run alone with 20,000 random legal words against a model of the word
-encoding, covering the count extraction, saturation and count branch.
+encoding, covering the count extraction, saturation, count branch, slot header
+with control bits, and inserts clipped at the slot end.
+
+The chunk stream case sends 40 packets' worth of chunk records back to back,
+each a first or full-control chunk (one in three a first chunk), 19 middle
+chunks and, for about a third of the packets, a last chunk. Counts are random,
+with a quarter of them in the top four values, so the FEC-off tail programs
+run too. The take runs every cycle. Without credit blocks every record must be
+accepted in the cycle it is offered and every flit must carry exactly one
+slot. The case is then repeated with a credit block requested after every 16
+flits, as the retry unit does at its reset interval, and the records per cycle
+are printed but not checked. The unit checker asserts that a stream record
+issued straight from dispatch opens and ends its slot in the next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -574,21 +590,29 @@ encoding, covering the count extraction, saturation and count branch.
      - result
    * - unit testbench, seeds 1 to 16
      - pass
+   * - chunk stream, take every cycle, no credit blocks, both sets and FEC
+       modes
+     - 1.000 records a cycle (about 810 records in as many cycles)
+   * - chunk stream, credit block every 16 flits
+     - 0.943 to 0.945 records a cycle
    * - ``verilator --lint-only -Wall`` and slang on the top level, and on
        ``ura_fmt`` alone with each format set
      - no formatter warnings
-   * - ROM with one stream length raised past the payload
+   * - ROM with a tail program length raised past the payload, or a last
+       chunk header wider than its shortest slot
      - lint and slang stop with the ROM check
-   * - ROM with a stream control insert one bit short, or the dense message
-       length extension cleared
+   * - ROM with the full-control tail header one control bit short, the
+       first-chunk constant cleared, the FEC-off middle insert one byte short,
+       or the tail decode removed
      - unit testbench fails on slot bytes
+   * - ROM with the FEC-on middle chunk made a two-word program
+     - unit checker stops the testbench
    * - Yosys generic synthesis of the unit with FEC on, ``ltp``
-     - about 21,300 cells, longest path 44 cells (fill pointer through the
-       take to the window)
+     - 21,051 cells and a longest path of 42 cells, against 21,282 and 43
+       with the branching stream programs. With the FEC mode left as an
+       input, 21,995 cells and 47, against 21,422 and 48
    * - top-level tests ``read_single``, ``read_both_directions``,
-       ``read_many_ids``, ``latency`` and ``reset_mid_traffic``, seed 1
-     - pass
-   * - top-level tests ``lane_rates``, ``read_random_backpressure`` and
-       ``read_burst_lengths``, seed 1
-     - fail with 17 DATA flits between credit blocks (see the note on credit
-       blocks above)
+       ``read_many_ids``, ``read_burst_lengths``, ``read_burst_types``,
+       ``read_random_backpressure``, ``latency``, ``lane_rates``,
+       ``fec_off_reads`` and ``reset_mid_traffic``, seed 1
+     - pass (the top level carries no stream traffic yet)

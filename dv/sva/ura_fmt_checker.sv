@@ -5,6 +5,7 @@ module ura_fmt_checker
     input logic clk,
     input logic rst_n,
     input logic vc_fmt_valid_t1,
+    input ura_chan_e vc_fmt_chan_t1,
     input logic fmt_vc_ready_t1,
     input logic fmt_rty_valid_t3,
     input ura_payload_t fmt_rty_payload_t3,
@@ -13,6 +14,8 @@ module ura_fmt_checker
     input ura_fec_e lan_all_fec_mode,
     input logic lan_all_down,
     input ura_fmt_evt_t fmt_csr_evt,
+    input logic issue_new,
+    input logic exec_taken,
     input logic exec_start,
     input logic exec_end,
     input logic slot_open
@@ -62,6 +65,13 @@ module ura_fmt_checker
 
   a_end_needs_record :
   assert property (@(posedge clk) disable iff (!rst_n) exec_end |-> inflight_q != '0);
+
+  // Every stream chunk kind is a one-word program. A record issued in the
+  // cycle of a taken branch goes to the hold register instead.
+  a_strm_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+      issue_new && !exec_taken && vc_fmt_chan_t1 == URA_CHAN_STRM |=>
+          lan_all_down || (exec_start && exec_end));
 
   a_one_slot_per_record :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,6 +145,7 @@ bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
     .clk(clk),
     .rst_n(rst_n),
     .vc_fmt_valid_t1(vc_fmt_valid_t1),
+    .vc_fmt_chan_t1(vc_fmt_chan_t1),
     .fmt_vc_ready_t1(fmt_vc_ready_t1),
     .fmt_rty_valid_t3(fmt_rty_valid_t3),
     .fmt_rty_payload_t3(fmt_rty_payload_t3),
@@ -143,6 +154,8 @@ bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
     .lan_all_fec_mode(lan_all_fec_mode),
     .lan_all_down(lan_all_down),
     .fmt_csr_evt(fmt_csr_evt),
+    .issue_new(issue_new),
+    .exec_taken(exec_taken),
     .exec_start(exec_start),
     .exec_end(exec_end),
     .slot_open(pack_slot_open)

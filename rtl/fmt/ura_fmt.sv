@@ -1,10 +1,11 @@
 // Microcoded flit formatter
 //
-// We fetch the entry word of a dispatched record from the ROM in t1 and run
-// one word a cycle in t2, writing the slot straight into the two-flit packing
-// window. A taken branch annuls its word and spends one bubble fetching the
-// target. A record accepted in that cycle, or one whose program would not fit
-// the window, waits in the hold register.
+// We pick the entry word of a dispatched record in t1 from its channel, its
+// chunk kind and the FEC mode, and run one word a cycle in t2, writing the
+// slot straight into the two-flit packing window. A taken branch annuls its
+// word and spends one bubble fetching the target. A record accepted in that
+// cycle, or one whose program would not fit the window, waits in the hold
+// register.
 module ura_fmt
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
@@ -33,6 +34,7 @@ module ura_fmt
 
   localparam fmt_rom_t ROM = fmt_rom(FORMAT);
   localparam fmt_bounds_t BOUNDS = fmt_rom_bounds(ROM);
+  localparam fmt_entry_table_t ENTRY = fmt_entry_table(FORMAT, ROM);
 
   // ROM build check
   localparam int unsigned ROM_FAULTS = fmt_rom_faults(ROM);
@@ -40,44 +42,50 @@ module ura_fmt
     $fatal(1, "Formatter ROM: %0d words can write past one payload", ROM_FAULTS);
   end
 
-  fmt_fetch_t                         exec_q;
-  fmt_fetch_t                         fetch_next;
-  fmt_pc_t                            fetch_pc;
-  fmt_pc_t                            hold_pc_q;
-  fmt_pc_t                            redirect_pc_q;
-  ura_rec_image_t                     exec_rec_q;
-  ura_rec_image_t                     hold_rec_q;
-  ura_rec_image_t                     busy_rec;
-  fmt_count_val_t                     busy_count;
-  fmt_count_val_t                     entry_count;
-  fmt_count_val_t                     fetch_count;
-  fmt_lens_t                          exec_lens_q;
-  ura_payload_t                       exec_slot_image;
-  logic           [ FMT_ACC_BITS-1:0] acc_q;
-  logic           [ FMT_ACC_BITS-1:0] acc_next;
-  logic           [FMT_FILL_BITS-1:0] exec_slot_len;
-  logic           [FMT_FILL_BITS-1:0] exec_len_bound;
-  logic           [FMT_FILL_BITS-1:0] open_slot_len;
-  logic                               exec_valid_q;
-  logic                               hold_valid_q;
-  logic                               redirect_q;
-  logic                               taken;
-  logic                               exec_taken;
-  logic                               exec_write;
-  logic                               exec_start;
-  logic                               exec_end;
-  logic                               exec_continues;
-  logic                               seq_busy;
-  logic                               issue_hold;
-  logic                               issue_new;
-  logic                               accept;
-  logic           [FMT_FILL_BITS-1:0] pack_free;
-  logic                               fetch_fits;
-  logic                               to_hold;
-  logic                               pack_slot_open;
-  logic                               pack_overflow;
-  logic                               slot_overrun;
-  logic                               overrun;
+  fmt_fetch_t                           exec_q;
+  fmt_fetch_t                           fetch_next;
+  fmt_fetch_t                           entry_fetch;
+  fmt_fetch_t                           busy_fetch;
+  fmt_chunk_e                           entry_chunk;
+  fmt_entry_index_t                     entry_index;
+  fmt_len_t                             entry_bound;
+  fmt_len_t                             fetch_bound;
+  fmt_pc_t                              busy_pc;
+  fmt_pc_t                              hold_pc_q;
+  fmt_pc_t                              redirect_pc_q;
+  ura_rec_image_t                       exec_rec_q;
+  ura_rec_image_t                       hold_rec_q;
+  ura_rec_image_t                       busy_rec;
+  fmt_count_val_t                       busy_count;
+  fmt_count_val_t                       entry_count;
+  fmt_count_val_t                       fetch_count;
+  fmt_lens_t                            exec_lens_q;
+  ura_payload_t                         exec_slot_image;
+  logic             [ FMT_ACC_BITS-1:0] acc_q;
+  logic             [ FMT_ACC_BITS-1:0] acc_next;
+  logic             [FMT_FILL_BITS-1:0] exec_slot_len;
+  logic             [FMT_FILL_BITS-1:0] exec_len_bound;
+  logic             [FMT_FILL_BITS-1:0] open_slot_len;
+  logic                                 exec_valid_q;
+  logic                                 hold_valid_q;
+  logic                                 redirect_q;
+  logic                                 taken;
+  logic                                 exec_taken;
+  logic                                 exec_write;
+  logic                                 exec_start;
+  logic                                 exec_end;
+  logic                                 exec_continues;
+  logic                                 seq_busy;
+  logic                                 issue_hold;
+  logic                                 issue_new;
+  logic                                 accept;
+  logic             [FMT_FILL_BITS-1:0] pack_free;
+  logic                                 fetch_fits;
+  logic                                 to_hold;
+  logic                                 pack_slot_open;
+  logic                                 pack_overflow;
+  logic                                 slot_overrun;
+  logic                                 overrun;
 
   // Dispatch handshake
   assign exec_continues = exec_valid_q && !exec_q.word.end_prog;
@@ -85,37 +93,54 @@ module ura_fmt
   assign fmt_vc_ready_t1 = !lan_all_down && !hold_valid_q && !seq_busy;
   assign accept = vc_fmt_valid_t1 && fmt_vc_ready_t1;
 
-  // Next word
-  always_comb begin
-    if (redirect_q) fetch_pc = redirect_pc_q;
-    else if (exec_continues) fetch_pc = exec_q.pc + 1'b1;
-    else if (hold_valid_q) fetch_pc = hold_pc_q;
-    else fetch_pc = fmt_entry(FORMAT, vc_fmt_chan_t1, lan_all_fec_mode);
+  // Entry word of a new record
+  fmt_len_t [FMT_ENTRIES-1:0] entry_bounds;
+  for (genvar entry = 0; entry < FMT_ENTRIES; entry++) begin : g_entry_bound
+    assign entry_bounds[entry] = BOUNDS[ENTRY[entry].pc];
   end
-  assign fetch_next = fmt_fetch(ROM, fetch_pc);
+
+  assign entry_chunk = fmt_chunk(vc_fmt_rec_t1);
+  assign entry_index = {lan_all_fec_mode, vc_fmt_chan_t1, entry_chunk};
+  assign entry_fetch = ENTRY[entry_index];
+  assign entry_bound = entry_bounds[entry_index];
+
+  // Next word of a running program, or the entry word of the held record
+  always_comb begin
+    if (redirect_q) busy_pc = redirect_pc_q;
+    else if (exec_continues) busy_pc = exec_q.pc + 1'b1;
+    else busy_pc = hold_pc_q;
+  end
+  assign busy_fetch = fmt_fetch(ROM, busy_pc);
+  assign fetch_next = (seq_busy || hold_valid_q) ? busy_fetch : entry_fetch;
 
   // A program starts only when its longest slot fits, and an accepted record
   // that does not fit waits in the hold register
-  assign fetch_fits = BOUNDS[fetch_pc] <= pack_free;
+  assign fetch_bound = (seq_busy || hold_valid_q) ? BOUNDS[busy_pc] : entry_bound;
+  assign fetch_fits = fetch_bound <= pack_free;
 
   // Counts and lengths are worked out at fetch to keep the adds out of t2. A
-  // new record's count comes from the entry word of every channel with that
-  // word fixed, so it does not wait for the ROM read.
-  assign busy_rec   = seq_busy ? exec_rec_q : hold_rec_q;
-  assign busy_count = fmt_count(fetch_next.word, busy_rec);
+  // new record's count is cut by every entry word in parallel, each word
+  // fixed, so it does not wait for the entry pick.
+  assign busy_rec = seq_busy ? exec_rec_q : hold_rec_q;
+  assign busy_count = fmt_count(busy_fetch.word, busy_rec);
 
-  fmt_count_val_t [URA_NUM_CHAN-1:0] entry_fec_count;
-  fmt_count_val_t [URA_NUM_CHAN-1:0] entry_nofec_count;
-  for (genvar chan = 0; chan < URA_NUM_CHAN; chan++) begin : g_entry_count
-    assign entry_fec_count[chan] = fmt_count(
-        ROM[fmt_entry(FORMAT, ura_chan_e'(chan), URA_FEC_SSC3)], vc_fmt_rec_t1
-    );
-    assign entry_nofec_count[chan] = fmt_count(
-        ROM[fmt_entry(FORMAT, ura_chan_e'(chan), URA_FEC_NONE)], vc_fmt_rec_t1
-    );
+  fmt_count_val_t [1:0][URA_NUM_CHAN-1:0] entry_chan_count;
+  fmt_count_val_t [1:0][FMT_CHUNK_KINDS-1:0] entry_chunk_count;
+  for (genvar fec = 0; fec < 2; fec++) begin : g_entry_count
+    for (genvar chan = 0; chan < URA_NUM_CHAN; chan++) begin : g_chan
+      assign entry_chan_count[fec][chan] = fmt_count(
+          ENTRY[{ura_fec_e'(fec), ura_chan_e'(chan), FMT_CHUNK_MIDDLE}].word, vc_fmt_rec_t1
+      );
+    end
+    for (genvar chunk = 0; chunk < FMT_CHUNK_KINDS; chunk++) begin : g_chunk
+      assign entry_chunk_count[fec][chunk] = fmt_count(
+          ENTRY[{ura_fec_e'(fec), URA_CHAN_STRM, fmt_chunk_e'(chunk)}].word, vc_fmt_rec_t1
+      );
+    end
   end
-  assign entry_count = (lan_all_fec_mode == URA_FEC_SSC3) ? entry_fec_count[vc_fmt_chan_t1]
-                                                          : entry_nofec_count[vc_fmt_chan_t1];
+  assign entry_count = (vc_fmt_chan_t1 == URA_CHAN_STRM) ?
+      entry_chunk_count[lan_all_fec_mode][entry_chunk] :
+      entry_chan_count[lan_all_fec_mode][vc_fmt_chan_t1];
   assign fetch_count = (seq_busy || hold_valid_q) ? busy_count : entry_count;
 
   assign exec_taken = exec_valid_q && taken;
@@ -196,6 +221,7 @@ module ura_fmt
       .rec(exec_rec_q),
       .start_len(exec_lens_q.slot_len),
       .bulk_len(exec_lens_q.bulk_len),
+      .len_bound(exec_q.len_bound),
       .count_nonzero(exec_lens_q.count_nonzero),
       .acc(acc_q),
       .open_slot_len(open_slot_len),

@@ -15,6 +15,10 @@ package ura_fmt_rom_pkg;
   localparam int unsigned FMT_COUNT_BITS = 6;
   localparam int unsigned FMT_BULK_MAX_BYTES = 52;
   localparam int unsigned FMT_REC_BYTES = URA_REC_BITS / 8;
+  localparam int unsigned FMT_HEAD_BITS = 16;
+  localparam int unsigned FMT_HEAD_CTRL_BITS = 22;
+  localparam int unsigned FMT_HEAD_CTRL_WIDTH_BITS = 5;
+  localparam int unsigned FMT_HEAD_CTRL_DST = 4;
 
   // ROM halves by FEC mode
   localparam int unsigned FMT_HALF_WORDS = FMT_ROM_WORDS / 2;
@@ -51,50 +55,65 @@ package ura_fmt_rom_pkg;
   } fmt_cond_e;
 
   typedef struct packed {
-    logic                            end_prog;
-    logic                            slot_start;
-    logic [3:0]                      slot_type;
-    logic [FMT_BYTE_OFFSET_BITS-1:0] len_base;
-    logic                            len_add_count;
-    logic [FMT_BIT_OFFSET_BITS-1:0]  count_bit;
-    logic [FMT_COUNT_WIDTH_BITS-1:0] count_width;
-    fmt_count_t                      count_max;
-    logic                            count_branch;
-    logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_len;
-    logic                            bulk_add_count;
-    logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_src;
-    logic [FMT_BYTE_OFFSET_BITS-1:0] bulk_dst;
-    fmt_op_e                         op;
-    fmt_src_e                        src;
-    fmt_cond_e                       cond;
-    logic [FMT_BIT_OFFSET_BITS-1:0]  src_bit;
-    logic [FMT_BIT_OFFSET_BITS-1:0]  dst_bit;
-    logic [FMT_WIDTH_BITS-1:0]       width_m1;
-    logic [FMT_IMM_BITS-1:0]         imm;
-    fmt_pc_t                         target;
+    logic                                end_prog;
+    logic                                slot_start;
+    logic [FMT_HEAD_BITS-1:0]            slot_head;
+    logic [FMT_HEAD_CTRL_WIDTH_BITS-1:0] head_ctrl_width;
+    logic [FMT_BYTE_OFFSET_BITS-1:0]     len_base;
+    logic                                len_add_count;
+    logic [FMT_BIT_OFFSET_BITS-1:0]      count_bit;
+    logic [FMT_COUNT_WIDTH_BITS-1:0]     count_width;
+    fmt_count_t                          count_max;
+    logic                                count_branch;
+    logic [FMT_BYTE_OFFSET_BITS-1:0]     bulk_len;
+    logic                                bulk_add_count;
+    logic [FMT_BYTE_OFFSET_BITS-1:0]     bulk_src;
+    logic [FMT_BYTE_OFFSET_BITS-1:0]     bulk_dst;
+    fmt_op_e                             op;
+    fmt_src_e                            src;
+    fmt_cond_e                           cond;
+    logic [FMT_BIT_OFFSET_BITS-1:0]      src_bit;
+    logic [FMT_BIT_OFFSET_BITS-1:0]      dst_bit;
+    logic [FMT_WIDTH_BITS-1:0]           width_m1;
+    logic [FMT_IMM_BITS-1:0]             imm;
+    fmt_pc_t                             target;
   } fmt_word_t;
 
   // Record bits of a stream chunk
   localparam int unsigned FMT_STRM_CTRL_BIT = 7 * URA_REC_LANE_BITS;
   localparam int unsigned FMT_STRM_SOP_BIT = URA_STRM_CHUNK_BYTES * 8;
+  localparam int unsigned FMT_STRM_EOP_BIT = FMT_STRM_SOP_BIT + 1;
   localparam int unsigned FMT_STRM_COUNT_BIT = FMT_STRM_SOP_BIT + 2;
+  localparam int unsigned FMT_STRM_SPLIT_BIT = FMT_STRM_COUNT_BIT + 6;
   localparam int unsigned FMT_STRM_TAIL_BYTE = FMT_BULK_MAX_BYTES;
+  localparam int unsigned FMT_STRM_LAST_CTRL_BITS = 16;
+
+  // Lane 7 bits 8:0 of every first chunk, sop alone above an empty byte 56
+  localparam int unsigned FMT_STRM_FIRST_CTRL = 'h100;
+
+  // Chunk kinds, decoded from the control bits at fetch. The tail kinds are
+  // last and full-control chunks with a count of 52 to 55, which need the
+  // field op for the bytes past the bulk move when FEC is off.
+  typedef enum logic [2:0] {
+    FMT_CHUNK_MIDDLE    = 3'd0,
+    FMT_CHUNK_FIRST     = 3'd1,
+    FMT_CHUNK_LAST      = 3'd2,
+    FMT_CHUNK_FULL      = 3'd3,
+    FMT_CHUNK_LAST_TAIL = 3'd4,
+    FMT_CHUNK_FULL_TAIL = 3'd5
+  } fmt_chunk_e;
+
+  localparam int unsigned FMT_CHUNK_BITS = $bits(fmt_chunk_e);
+  localparam int unsigned FMT_CHUNK_KINDS = 6;
 
   // Program addresses inside a half
   localparam fmt_pc_t FMT_PROG_W_PART = 8'h10;
-  localparam fmt_pc_t FMT_PROG_STRM = 8'h20;
-  localparam fmt_pc_t FMT_PROG_STRM_TEST_FIRST = 8'h21;
-  localparam fmt_pc_t FMT_PROG_STRM_TEST_LAST = 8'h22;
+  localparam fmt_pc_t FMT_PROG_STRM_MIDDLE = 8'h20;
+  localparam fmt_pc_t FMT_PROG_STRM_FIRST = 8'h21;
+  localparam fmt_pc_t FMT_PROG_STRM_LAST = 8'h22;
   localparam fmt_pc_t FMT_PROG_STRM_FULL = 8'h23;
-  localparam fmt_pc_t FMT_PROG_STRM_FIRST = 8'h24;
-  localparam fmt_pc_t FMT_PROG_STRM_LAST = 8'h25;
-  localparam fmt_pc_t FMT_PROG_STRM_TEST_FULL_LONG = 8'h23;
-  localparam fmt_pc_t FMT_PROG_STRM_FULL_SHORT = 8'h24;
-  localparam fmt_pc_t FMT_PROG_STRM_FULL_LONG = 8'h26;
-  localparam fmt_pc_t FMT_PROG_STRM_FIRST_LONG = 8'h28;
-  localparam fmt_pc_t FMT_PROG_STRM_TEST_LAST_LONG = 8'h2A;
-  localparam fmt_pc_t FMT_PROG_STRM_LAST_SHORT = 8'h2B;
-  localparam fmt_pc_t FMT_PROG_STRM_LAST_LONG = 8'h2C;
+  localparam fmt_pc_t FMT_PROG_STRM_LAST_TAIL = 8'h24;
+  localparam fmt_pc_t FMT_PROG_STRM_FULL_TAIL = 8'h25;
   localparam fmt_pc_t FMT_PROG_DENSE_AR = 8'h40;
   localparam fmt_pc_t FMT_PROG_DENSE_AW = 8'h48;
   localparam fmt_pc_t FMT_PROG_DENSE_W = 8'h50;
@@ -119,21 +138,26 @@ package ura_fmt_rom_pkg;
     fmt_word_t word;
     word = fmt_word_idle();
     word.slot_start = 1'b1;
-    word.slot_type = slot_type;
+    word.slot_head = FMT_HEAD_BITS'(slot_type);
     word.len_base = FMT_BYTE_OFFSET_BITS'(len);
     word.bulk_len = FMT_BYTE_OFFSET_BITS'(bulk_len);
     word.bulk_dst = FMT_BYTE_OFFSET_BITS'(bulk_dst);
     return word;
   endfunction
 
-  // Bulk move into a slot opened by an earlier word
-  function automatic fmt_word_t fmt_word_bulk(int unsigned bulk_len, int unsigned bulk_src,
-                                              int unsigned bulk_dst);
+  // Slot header with constant control bits beside the type nibble
+  function automatic fmt_word_t fmt_with_head_const(fmt_word_t base, int unsigned ctrl);
     fmt_word_t word;
-    word = fmt_word_idle();
-    word.bulk_len = FMT_BYTE_OFFSET_BITS'(bulk_len);
-    word.bulk_src = FMT_BYTE_OFFSET_BITS'(bulk_src);
-    word.bulk_dst = FMT_BYTE_OFFSET_BITS'(bulk_dst);
+    word = base;
+    word.slot_head = word.slot_head | FMT_HEAD_BITS'(ctrl << FMT_HEAD_CTRL_DST);
+    return word;
+  endfunction
+
+  // Slot header with the low control bits of record lane 7 beside the type nibble
+  function automatic fmt_word_t fmt_with_head_ctrl(fmt_word_t base, int unsigned width);
+    fmt_word_t word;
+    word = base;
+    word.head_ctrl_width = FMT_HEAD_CTRL_WIDTH_BITS'(width);
     return word;
   endfunction
 
@@ -238,69 +262,35 @@ package ura_fmt_rom_pkg;
     return word;
   endfunction
 
-  // Stream chunks with FEC on. The middle chunk falls through, the others
-  // are found by two compares behind it.
+  // Stream chunks with FEC on, one word for every kind
   function automatic fmt_word_t fmt_strm_fec_word(fmt_pc_t offset, fmt_pc_t base);
     int unsigned payload;
     fmt_word_t   word;
     payload = URA_PAYLOAD_FEC_BYTES;
     case (offset)
-      FMT_PROG_STRM:
-      word = fmt_with_branch(
-          fmt_word_slot(
-              URA_SLOT_STRM_MID, payload, payload - 1, 1
-          ),
-          FMT_SRC_REC,
-          FMT_STRM_SOP_BIT,
-          8,
-          FMT_COND_NE,
-          0,
-          base + FMT_PROG_STRM_TEST_FIRST
-      );
-      FMT_PROG_STRM_TEST_FIRST:
-      word = fmt_continue(
-          fmt_with_branch(
-              fmt_word_idle(),
-              FMT_SRC_REC,
-              FMT_STRM_SOP_BIT,
-              14,
-              FMT_COND_EQ,
-              1,
-              base + FMT_PROG_STRM_FIRST)
-      );
-      FMT_PROG_STRM_TEST_LAST:
-      word = fmt_continue(
-          fmt_with_branch(
-              fmt_word_idle(),
-              FMT_SRC_REC,
-              FMT_STRM_SOP_BIT,
-              2,
-              FMT_COND_EQ,
-              2,
-              base + FMT_PROG_STRM_LAST)
-      );
-      FMT_PROG_STRM_FULL:
-      word = fmt_with_count(
-          fmt_with_insert(
-              fmt_word_slot(URA_SLOT_STRM_JOIN, 4, 0, 4), FMT_STRM_CTRL_BIT, 4, 22
-          ),
-          FMT_STRM_COUNT_BIT,
-          6,
-          payload - 4,
-          1'b1,
-          1'b1
-      );
+      FMT_PROG_STRM_MIDDLE: word = fmt_word_slot(URA_SLOT_STRM_MID, payload, payload - 1, 1);
       FMT_PROG_STRM_FIRST:
-      word = fmt_with_insert(fmt_word_slot(URA_SLOT_STRM_FIRST, payload, payload - 2, 2),
-                             FMT_STRM_CTRL_BIT, 4, 9);
+      word = fmt_with_head_const(fmt_word_slot(URA_SLOT_STRM_FIRST, payload, payload - 2, 2),
+                                 FMT_STRM_FIRST_CTRL);
       FMT_PROG_STRM_LAST:
       word = fmt_with_count(
-          fmt_with_insert(
-              fmt_word_slot(URA_SLOT_STRM_LAST, 3, 0, 3), FMT_STRM_CTRL_BIT, 4, 16
+          fmt_with_head_ctrl(
+              fmt_word_slot(URA_SLOT_STRM_LAST, 3, 0, 3), FMT_STRM_LAST_CTRL_BITS
           ),
           FMT_STRM_COUNT_BIT,
           6,
           payload - 3,
+          1'b1,
+          1'b1
+      );
+      FMT_PROG_STRM_FULL:
+      word = fmt_with_count(
+          fmt_with_head_ctrl(
+              fmt_word_slot(URA_SLOT_STRM_JOIN, 4, 0, 4), FMT_HEAD_CTRL_BITS
+          ),
+          FMT_STRM_COUNT_BIT,
+          6,
+          payload - 4,
           1'b1,
           1'b1
       );
@@ -309,10 +299,8 @@ package ura_fmt_rom_pkg;
     return word;
   endfunction
 
-  // Stream chunks with FEC off. Chunks of more than 52 bytes need a second
-  // word for the bytes the bulk mover cannot reach, and the middle chunk
-  // word needs its field op for them, so it tests the control byte through
-  // its count instead of a compare.
+  // Stream chunks with FEC off. The field op inserts the chunk bytes that the
+  // bulk mover cannot reach, so the control bits go in with the slot header.
   function automatic fmt_word_t fmt_strm_nofec_word(fmt_pc_t offset, fmt_pc_t base);
     int unsigned payload;
     int unsigned tail;
@@ -320,121 +308,82 @@ package ura_fmt_rom_pkg;
     payload = URA_PAYLOAD_MAX_BYTES;
     tail    = FMT_STRM_TAIL_BYTE;
     case (offset)
-      FMT_PROG_STRM:
-      word = fmt_with_count_branch(
-          fmt_with_insert(
-              fmt_word_slot(URA_SLOT_STRM_MID, payload, tail, 1), 8 * tail, 8 * (tail + 1), 40
+      FMT_PROG_STRM_MIDDLE:
+      word = fmt_with_insert(
+          fmt_word_slot(
+              URA_SLOT_STRM_MID, payload, tail, 1
           ),
-          FMT_STRM_SOP_BIT,
-          8,
-          base + FMT_PROG_STRM_TEST_FIRST
+          8 * tail,
+          8 * (tail + 1),
+          8 * (URA_STRM_CHUNK_BYTES - tail)
       );
-      FMT_PROG_STRM_TEST_FIRST:
-      word = fmt_continue(
-          fmt_with_branch(
-              fmt_word_idle(),
-              FMT_SRC_REC,
-              FMT_STRM_SOP_BIT,
-              14,
-              FMT_COND_EQ,
-              1,
-              base + FMT_PROG_STRM_FIRST_LONG)
+      FMT_PROG_STRM_FIRST:
+      word = fmt_with_insert(
+          fmt_with_head_const(
+              fmt_word_slot(URA_SLOT_STRM_FIRST, payload, tail, 2), FMT_STRM_FIRST_CTRL
+          ),
+          8 * tail,
+          8 * (tail + 2),
+          8 * (payload - 2 - tail)
       );
-      FMT_PROG_STRM_TEST_LAST:
-      word = fmt_continue(
-          fmt_with_branch(
-              fmt_word_idle(),
-              FMT_SRC_REC,
-              FMT_STRM_SOP_BIT,
-              2,
-              FMT_COND_EQ,
-              2,
-              base + FMT_PROG_STRM_TEST_LAST_LONG)
+      FMT_PROG_STRM_LAST:
+      word = fmt_with_count(
+          fmt_with_head_ctrl(
+              fmt_word_slot(URA_SLOT_STRM_LAST, 3, 0, 3), FMT_STRM_LAST_CTRL_BITS
+          ),
+          FMT_STRM_COUNT_BIT,
+          6,
+          tail,
+          1'b1,
+          1'b1
+      );
+      FMT_PROG_STRM_FULL:
+      word = fmt_with_count(
+          fmt_with_head_ctrl(
+              fmt_word_slot(URA_SLOT_STRM_JOIN, 4, 0, 4), FMT_HEAD_CTRL_BITS
+          ),
+          FMT_STRM_COUNT_BIT,
+          6,
+          tail,
+          1'b1,
+          1'b1
       );
 
-      // Counts of 52 to 55 take the long programs, where the low two count
-      // bits give the bytes past the bulk move
-      FMT_PROG_STRM_TEST_FULL_LONG:
-      word = fmt_continue(
-          fmt_with_branch(
-              fmt_word_idle(),
-              FMT_SRC_REC,
-              FMT_STRM_COUNT_BIT + 2,
-              4,
-              FMT_COND_EQ,
-              tail / 4,
-              base + FMT_PROG_STRM_FULL_LONG)
-      );
-      FMT_PROG_STRM_FULL_SHORT:
-      word = fmt_with_count(
-          fmt_with_insert(
-              fmt_word_slot(URA_SLOT_STRM_JOIN, 4, 0, 4), FMT_STRM_CTRL_BIT, 4, 22
-          ),
-          FMT_STRM_COUNT_BIT,
-          6,
-          tail,
-          1'b1,
-          1'b1
-      );
-      FMT_PROG_STRM_FULL_LONG:
-      word = fmt_continue(
+      // Counts of 52 to 55, where the low two count bits are the bytes past
+      // the bulk move. The insert always writes up to the payload end and is
+      // clipped to the slot, because bytes past the count are zero.
+      FMT_PROG_STRM_LAST_TAIL:
+      word = fmt_with_insert(
           fmt_with_count(
-              fmt_with_insert(
-                  fmt_word_slot(URA_SLOT_STRM_JOIN, 4 + tail, tail, 4), FMT_STRM_CTRL_BIT, 4, 22
-              ),
-              FMT_STRM_COUNT_BIT,
-              2,
-              payload - 4 - tail,
-              1'b1,
-              1'b0)
-      );
-      FMT_PROG_STRM_FULL_LONG + 1:
-      word = fmt_with_count(fmt_word_bulk(0, tail, 4 + tail), FMT_STRM_COUNT_BIT, 2,
-                            payload - 4 - tail, 1'b0, 1'b1);
-      FMT_PROG_STRM_FIRST_LONG:
-      word = fmt_continue(
-          fmt_with_insert(
-              fmt_word_slot(URA_SLOT_STRM_FIRST, payload, tail, 2), FMT_STRM_CTRL_BIT, 4, 9)
-      );
-      FMT_PROG_STRM_FIRST_LONG + 1:
-      word = fmt_with_insert(fmt_word_idle(), 8 * tail, 8 * (tail + 2), 32);
-      FMT_PROG_STRM_TEST_LAST_LONG:
-      word = fmt_continue(
-          fmt_with_branch(
-              fmt_word_idle(),
-              FMT_SRC_REC,
-              FMT_STRM_COUNT_BIT + 2,
-              4,
-              FMT_COND_EQ,
-              tail / 4,
-              base + FMT_PROG_STRM_LAST_LONG)
-      );
-      FMT_PROG_STRM_LAST_SHORT:
-      word = fmt_with_count(
-          fmt_with_insert(
-              fmt_word_slot(URA_SLOT_STRM_LAST, 3, 0, 3), FMT_STRM_CTRL_BIT, 4, 16
-          ),
-          FMT_STRM_COUNT_BIT,
-          6,
-          tail,
-          1'b1,
-          1'b1
-      );
-      FMT_PROG_STRM_LAST_LONG:
-      word = fmt_continue(
-          fmt_with_count(
-              fmt_with_insert(
-                  fmt_word_slot(URA_SLOT_STRM_LAST, 3 + tail, tail, 3), FMT_STRM_CTRL_BIT, 4, 16
+              fmt_with_head_ctrl(
+                  fmt_word_slot(URA_SLOT_STRM_LAST, 3 + tail, tail, 3), FMT_STRM_LAST_CTRL_BITS
               ),
               FMT_STRM_COUNT_BIT,
               2,
               payload - 3 - tail,
               1'b1,
-              1'b0)
+              1'b0
+          ),
+          8 * tail,
+          8 * (3 + tail),
+          8 * (payload - 3 - tail)
       );
-      FMT_PROG_STRM_LAST_LONG + 1:
-      word = fmt_with_count(fmt_word_bulk(0, tail, 3 + tail), FMT_STRM_COUNT_BIT, 2,
-                            payload - 3 - tail, 1'b0, 1'b1);
+      FMT_PROG_STRM_FULL_TAIL:
+      word = fmt_with_insert(
+          fmt_with_count(
+              fmt_with_head_ctrl(
+                  fmt_word_slot(URA_SLOT_STRM_JOIN, 4 + tail, tail, 4), FMT_HEAD_CTRL_BITS
+              ),
+              FMT_STRM_COUNT_BIT,
+              2,
+              payload - 4 - tail,
+              1'b1,
+              1'b0
+          ),
+          8 * tail,
+          8 * (4 + tail),
+          8 * (payload - 4 - tail)
+      );
       default: word = fmt_axi_word(offset, base);
     endcase
     return word;
@@ -518,10 +467,44 @@ package ura_fmt_rom_pkg;
     return fmt_strm_nofec_word(offset, base);
   endfunction
 
-  function automatic fmt_pc_t fmt_entry(fmt_set_e set, ura_chan_e chan, ura_fec_e fec_mode);
+  // Chunk kind from the control bits in lane 7
+  // verilator lint_off UNUSEDSIGNAL  // only the control bits of the record are read
+  function automatic fmt_chunk_e fmt_chunk(ura_rec_image_t rec);
+    logic       sop;
+    logic       eop;
+    logic [5:0] count;
+    logic [5:0] split;
+    logic       tail;
+    sop   = rec[FMT_STRM_SOP_BIT];
+    eop   = rec[FMT_STRM_EOP_BIT];
+    count = rec[FMT_STRM_COUNT_BIT+:6];
+    split = rec[FMT_STRM_SPLIT_BIT+:6];
+    tail  = (count[5:2] == 4'(FMT_STRM_TAIL_BYTE / 4));
+    if (eop && !sop) return tail ? FMT_CHUNK_LAST_TAIL : FMT_CHUNK_LAST;
+    if (!sop && !eop && count == '0) return FMT_CHUNK_MIDDLE;
+    if (sop && !eop && count == '0 && split == '0) return FMT_CHUNK_FIRST;
+    return tail ? FMT_CHUNK_FULL_TAIL : FMT_CHUNK_FULL;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Entry point by channel, chunk kind and FEC mode. The tail kinds share the
+  // plain programs with FEC on, where their counts cannot occur.
+  function automatic fmt_pc_t fmt_entry(fmt_set_e set, ura_chan_e chan, ura_fec_e fec_mode,
+                                        fmt_chunk_e chunk);
     fmt_pc_t base;
     base = (fec_mode == URA_FEC_SSC3) ? FMT_BASE_FEC : FMT_BASE_NOFEC;
-    if (chan == URA_CHAN_STRM) return base + FMT_PROG_STRM;
+    if (chan == URA_CHAN_STRM) begin
+      case (chunk)
+        FMT_CHUNK_FIRST: return base + FMT_PROG_STRM_FIRST;
+        FMT_CHUNK_LAST: return base + FMT_PROG_STRM_LAST;
+        FMT_CHUNK_FULL: return base + FMT_PROG_STRM_FULL;
+        FMT_CHUNK_LAST_TAIL:
+        return base + ((fec_mode == URA_FEC_SSC3) ? FMT_PROG_STRM_LAST : FMT_PROG_STRM_LAST_TAIL);
+        FMT_CHUNK_FULL_TAIL:
+        return base + ((fec_mode == URA_FEC_SSC3) ? FMT_PROG_STRM_FULL : FMT_PROG_STRM_FULL_TAIL);
+        default: return base + FMT_PROG_STRM_MIDDLE;
+      endcase
+    end
     if (set == FMT_SET_DENSE) begin
       case (chan)
         URA_CHAN_AR:  return base + FMT_PROG_DENSE_AR;
@@ -581,6 +564,11 @@ package ura_fmt_rom_pkg;
       payload = (pc < FMT_HALF_WORDS) ? URA_PAYLOAD_FEC_BYTES : URA_PAYLOAD_MAX_BYTES;
       limit   = word.slot_start ? fmt_len_max(word) : payload;
       if (word.slot_start && (word.len_base == 0 || fmt_len_max(word) > payload)) faults++;
+      if (word.slot_start && (word.slot_head >> (8 * word.len_base)) != '0) faults++;
+      if (word.slot_start && word.head_ctrl_width != '0 &&
+          (int'(word.head_ctrl_width) > FMT_HEAD_CTRL_BITS ||
+           FMT_HEAD_CTRL_DST + int'(word.head_ctrl_width) > 8 * int'(word.len_base)))
+        faults++;
       if (fmt_bulk_max(word) > FMT_BULK_MAX_BYTES) faults++;
       if (fmt_bulk_max(word) != 0 && int'(word.bulk_dst) + fmt_bulk_max(word) > limit) faults++;
       if (int'(word.bulk_src) + fmt_bulk_max(word) > FMT_REC_BYTES) faults++;
@@ -650,6 +638,37 @@ package ura_fmt_rom_pkg;
     fetch.bulk_rotate = fetch.word.bulk_dst - fetch.word.bulk_src;
     fetch.len_bound   = fetch.word.slot_start ? FMT_FILL_BITS'(fmt_len_max(fetch.word)) : '0;
     return fetch;
+  endfunction
+
+  // Entry words of every FEC mode, channel and chunk kind, so that the fetch
+  // of a new record is a small constant table rather than a ROM read
+  localparam int unsigned FMT_ENTRY_INDEX_BITS = $bits(
+      ura_fec_e
+  ) + $bits(
+      ura_chan_e
+  ) + FMT_CHUNK_BITS;
+  localparam int unsigned FMT_ENTRIES = 1 << FMT_ENTRY_INDEX_BITS;
+
+  typedef logic [FMT_ENTRY_INDEX_BITS-1:0] fmt_entry_index_t;
+  typedef fmt_fetch_t [FMT_ENTRIES-1:0] fmt_entry_table_t;
+
+  function automatic fmt_entry_table_t fmt_entry_table(fmt_set_e set, fmt_rom_t rom);
+    fmt_entry_table_t table_words;
+    fmt_entry_index_t index;
+    for (int entry = 0; entry < FMT_ENTRIES; entry++) begin
+      index = fmt_entry_index_t'(entry);
+      table_words[entry] = fmt_fetch(
+          rom,
+          fmt_entry(
+              set,
+              ura_chan_e'(index[FMT_CHUNK_BITS+:$bits(
+                  ura_chan_e
+              )]),
+              ura_fec_e'(index[FMT_ENTRY_INDEX_BITS-1]),
+              fmt_chunk_e'(index[FMT_CHUNK_BITS-1:0]))
+      );
+    end
+    return table_words;
   endfunction
 
   // Count of a word, taken from the record that the word will execute on

@@ -4,7 +4,9 @@
 // rotates the record (or the accumulator or immediate, zero-extended) through
 // one 512-bit rotator whose amount was folded in at fetch, so an insert lands
 // at its slot bit in a single pass. The bulk mover rotates the record by whole
-// bytes in parallel, and both are clipped to the slot length.
+// bytes in parallel. The slot header comes from the word, with the low
+// control bits of record lane 7 beside the type nibble for stream chunks, and
+// everything is clipped to the slot length.
 module ura_fmt_slot
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
@@ -17,6 +19,7 @@ module ura_fmt_slot
     input ura_rec_image_t rec,
     input fmt_len_t start_len,
     input fmt_len_t bulk_len,
+    input fmt_len_t len_bound,
     input logic count_nonzero,
     input logic [FMT_ACC_BITS-1:0] acc,
     input logic [FMT_FILL_BITS-1:0] open_slot_len,
@@ -31,22 +34,25 @@ module ura_fmt_slot
   localparam int unsigned SLOT_BYTES = URA_PAYLOAD_MAX_BYTES;
   localparam int unsigned SLOT_BITS = URA_PAYLOAD_BITS;
 
-  logic [    FMT_FILL_BITS-1:0] payload_len;
-  logic [     URA_REC_BITS-1:0] rotate_in;
+  logic     [     FMT_FILL_BITS-1:0] payload_len;
+  logic     [      URA_REC_BITS-1:0] rotate_in;
   // verilator lint_off UNUSEDSIGNAL  // record bits past the slot are dropped
-  logic [     URA_REC_BITS-1:0] rotated;
+  logic     [      URA_REC_BITS-1:0] rotated;
   // verilator lint_on UNUSEDSIGNAL
-  logic [     URA_REC_BITS-1:0] rec_bytes_rotated;
-  logic [     FMT_ACC_BITS-1:0] operand;
-  logic [     FMT_ACC_BITS-1:0] width_mask;
-  logic [     FMT_ACC_BITS-1:0] value;
-  logic [FMT_BIT_OFFSET_BITS:0] insert_end;
-  logic [        SLOT_BITS-1:0] insert_mask;
-  logic [        SLOT_BITS-1:0] insert_bits;
-  logic [        SLOT_BITS-1:0] bulk_bits;
-  logic [        SLOT_BITS-1:0] type_bits;
-  logic [        SLOT_BITS-1:0] slot_mask;
-  logic                         equal;
+  logic     [      URA_REC_BITS-1:0] rec_bytes_rotated;
+  logic     [      FMT_ACC_BITS-1:0] operand;
+  logic     [      FMT_ACC_BITS-1:0] width_mask;
+  logic     [      FMT_ACC_BITS-1:0] value;
+  logic     [ FMT_BIT_OFFSET_BITS:0] insert_end;
+  logic     [         SLOT_BITS-1:0] insert_mask;
+  logic     [         SLOT_BITS-1:0] insert_bits;
+  logic     [         SLOT_BITS-1:0] bulk_bits;
+  logic     [         SLOT_BITS-1:0] head_bits;
+  logic     [FMT_HEAD_CTRL_BITS-1:0] ctrl_mask;
+  logic     [FMT_HEAD_CTRL_BITS-1:0] ctrl_bits;
+  fmt_len_t                          insert_limit;
+  logic     [         SLOT_BITS-1:0] slot_mask;
+  logic                              equal;
 
   // Lengths
   assign slot_len = word.slot_start ? start_len : open_slot_len;
@@ -98,8 +104,15 @@ module ura_fmt_slot
     end
   end
 
-  // Type nibble
-  assign type_bits = word.slot_start ? SLOT_BITS'(word.slot_type) : '0;
+  // Slot header
+  always_comb begin
+    for (int bit_index = 0; bit_index < FMT_HEAD_CTRL_BITS; bit_index++) begin
+      ctrl_mask[bit_index] = bit_index < int'(word.head_ctrl_width);
+    end
+  end
+  assign ctrl_bits = rec[FMT_STRM_CTRL_BIT+:FMT_HEAD_CTRL_BITS] & ctrl_mask;
+  assign head_bits = word.slot_start ? SLOT_BITS'(word.slot_head) |
+      (SLOT_BITS'(ctrl_bits) << FMT_HEAD_CTRL_DST) : '0;
 
   // Clip to the slot
   always_comb begin
@@ -107,10 +120,13 @@ module ura_fmt_slot
       slot_mask[8*byte_index+:8] = {8{byte_index < int'(slot_len)}};
     end
   end
-  assign slot_image = (type_bits | bulk_bits | insert_bits) & slot_mask;
+  assign slot_image = (head_bits | bulk_bits | insert_bits) & slot_mask;
 
+  // An insert may run past a slot whose length comes from the count, and the
+  // clip drops those bits, so it is checked against the longest slot instead
+  assign insert_limit = word.slot_start ? len_bound : open_slot_len;
   assign overrun = (word.slot_start && (slot_len == '0 || slot_len > payload_len)) ||
                    (bulk_len != '0 && word.bulk_dst + bulk_len > slot_len) ||
-                   (word.op == FMT_OP_INSERT && insert_end > 10'(8 * slot_len));
+                   (word.op == FMT_OP_INSERT && insert_end > 10'(8 * insert_limit));
 
 endmodule

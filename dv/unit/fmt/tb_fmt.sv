@@ -119,6 +119,7 @@ module tb_fmt;
   ura_rec_image_t unit_rec;
   logic [6:0] unit_start_len;
   logic [6:0] unit_bulk_len;
+  logic [6:0] unit_len_bound;
   logic unit_count_nonzero;
   logic [63:0] unit_acc;
   logic [6:0] unit_open_len;
@@ -136,6 +137,7 @@ module tb_fmt;
       .rec(unit_rec),
       .start_len(unit_start_len),
       .bulk_len(unit_bulk_len),
+      .len_bound(unit_len_bound),
       .count_nonzero(unit_count_nonzero),
       .acc(unit_acc),
       .open_slot_len(unit_open_len),
@@ -168,6 +170,8 @@ module tb_fmt;
   int unsigned take_period;
   bit credit_model;
   int unsigned credit_gap;
+  int unsigned credit_interval;
+  int unsigned credit_run;
   kind_e directed_kinds[$];
 
   // Scoreboard
@@ -412,7 +416,11 @@ module tb_fmt;
     for (int index = 0; index < URA_STRM_CHUNK_BYTES; index++) rec.data[8*index+:8] = 8'($urandom);
 
     case (kind)
-      KIND_STRM_FIRST: rec.sop = 1'b1;
+      // The stream front end leaves byte 56 of a first chunk empty
+      KIND_STRM_FIRST: begin
+        rec.sop = 1'b1;
+        rec.data[8*56+:8] = 8'h00;
+      end
       KIND_STRM_LAST: begin
         count = payload - 3;
         if (!force_count) begin
@@ -824,9 +832,18 @@ module tb_fmt;
     endcase
     take_q <= take;
 
-    // Credit due stays high until a credit flit leaves, then rests
+    // Credit due stays high until a credit flit leaves, then rests. With an
+    // interval it rises after that many flits without a block, as in retry.
     if (!credit_model) begin
       rty_fmt_credit_due <= 1'b0;
+    end else if (credit_interval != 0) begin
+      if (fmt_rty_valid_t3 && rty_fmt_take_t3 && fmt_rty_credit_t3) begin
+        rty_fmt_credit_due <= 1'b0;
+        credit_run <= 0;
+      end else if (fmt_rty_valid_t3 && rty_fmt_take_t3) begin
+        credit_run <= credit_run + 1;
+        if (credit_run + 1 >= credit_interval) rty_fmt_credit_due <= 1'b1;
+      end
     end else if (rty_fmt_credit_due && fmt_rty_valid_t3 && rty_fmt_take_t3 && fmt_rty_credit_t3) begin
       rty_fmt_credit_due <= 1'b0;
       credit_wait <= $urandom_range(credit_gap);
@@ -888,8 +905,9 @@ module tb_fmt;
 
   // Programs of one word reach the front flit two cycles after the handshake
   function automatic bit one_word(kind_e kind);
-    if (dense) return kind inside {KIND_W_FULL, KIND_R, KIND_STRM_MID};
-    return kind inside {KIND_AR, KIND_AW, KIND_W_FULL, KIND_R, KIND_B, KIND_MSG, KIND_STRM_MID};
+    if (is_strm(kind)) return 1'b1;
+    if (dense) return kind inside {KIND_W_FULL, KIND_R};
+    return kind inside {KIND_AR, KIND_AW, KIND_W_FULL, KIND_R, KIND_B, KIND_MSG};
   endfunction
 
   task automatic latency_case(kind_e kind);
@@ -944,6 +962,63 @@ module tb_fmt;
     check(handed - handed_start == length, "fewer flits than cycles");
     stim_random = 1'b0;
     stim_kind_mask = ALL_KINDS;
+    drain();
+  endtask
+
+  // Back-to-back chunks as the stream front end sends them: a first or a
+  // full-control chunk, 19 middle chunks and now and then a last chunk
+  task automatic strm_throughput_case(int unsigned packets, int unsigned interval);
+    int unsigned records;
+    int unsigned taken;
+    int unsigned handed_start;
+    int unsigned offered;
+    int unsigned stalled;
+    int unsigned cycles;
+    take_mode = TAKE_ALWAYS;
+    credit_model = (interval != 0);
+    credit_interval = interval;
+    stim_random = 1'b0;
+    wait_cycles(6);
+    records = 0;
+    for (int unsigned packet = 0; packet < packets; packet++) begin
+      directed_kinds.push_back((packet % 3 == 0) ? KIND_STRM_FIRST : KIND_STRM_FULL);
+      repeat (19) directed_kinds.push_back(KIND_STRM_MID);
+      records += 20;
+      if ($urandom_range(99) < 35) begin
+        directed_kinds.push_back(KIND_STRM_LAST);
+        records++;
+      end
+    end
+    handed_start = handed;
+    taken = 0;
+    offered = 0;
+    stalled = 0;
+    @(posedge clk);
+    while (!vc_fmt_valid_t1) @(posedge clk);
+    one_slot_per_flit = (interval == 0);
+    while (taken < records) begin
+      if (vc_fmt_valid_t1) begin
+        offered++;
+        if (fmt_vc_ready_t1) taken++;
+        else stalled++;
+      end
+      @(posedge clk);
+    end
+    cycles = offered;
+    wait_cycles(2);
+    one_slot_per_flit = 1'b0;
+    $display(
+        "set %0d FEC mode %0d credit interval %0d: %0d chunk records in %0d cycles, %0d.%03d a cycle",
+        dense, lan_all_fec_mode, interval, records, cycles, records / cycles,
+        (1000 * records / cycles) % 1000);
+
+    // Credit blocks are measured only, the stream alone must not stall
+    if (interval == 0) begin
+      check(stalled == 0, $sformatf("chunk stream stalled in %0d of %0d cycles", stalled, cycles));
+      check(handed - handed_start == records, "chunk stream flits differ from records");
+    end
+    credit_model = 1'b0;
+    credit_interval = 0;
     drain();
   endtask
 
@@ -1021,6 +1096,8 @@ module tb_fmt;
     if (word.slot_start) begin
       length = word.len_base + (word.len_add_count ? count_bound(word) : 0);
       if (length == 0 || length > payload) faults++;
+      if (word.len_base < 2 && word.slot_head[15:8] != 0) faults++;
+      if (word.head_ctrl_width > 22 || 4 + word.head_ctrl_width > 8 * word.len_base) faults++;
     end
     bulk = word.bulk_len + (word.bulk_add_count ? count_bound(word) : 0);
     if (bulk > 52 || (bulk != 0 && word.bulk_dst + bulk > length)) faults++;
@@ -1042,23 +1119,29 @@ module tb_fmt;
     for (int set = 0; set < NUM_SETS; set++) begin
       for (int mode = 0; mode < 2; mode++) begin
         for (int chan = 0; chan < URA_NUM_CHAN; chan++) begin
-          faults = rom_walk_path(
-              1'(set),
-              ura_fmt_rom_pkg::fmt_entry(
-                  ura_fmt_rom_pkg::fmt_set_e'(set), ura_chan_e'(chan), ura_fec_e'(mode)
-              ),
-              0,
-              payload_len(
-                  ura_fec_e'(mode)
-              ),
-              0
-          );
-          check(faults == 0, $sformatf(
-                "set %0d program for channel %0d FEC mode %0d can write past a payload",
-                set,
-                chan,
-                mode
-                ));
+          for (int chunk = 0; chunk < ura_fmt_rom_pkg::FMT_CHUNK_KINDS; chunk++) begin
+            faults = rom_walk_path(
+                1'(set),
+                ura_fmt_rom_pkg::fmt_entry(
+                    ura_fmt_rom_pkg::fmt_set_e'(set),
+                    ura_chan_e'(chan),
+                    ura_fec_e'(mode),
+                    ura_fmt_rom_pkg::fmt_chunk_e'(chunk)
+                ),
+                0,
+                payload_len(
+                    ura_fec_e'(mode)
+                ),
+                0
+            );
+            check(faults == 0, $sformatf(
+                  "set %0d program for channel %0d chunk %0d FEC mode %0d can write past a payload",
+                  set,
+                  chan,
+                  chunk,
+                  mode
+                  ));
+          end
         end
       end
     end
@@ -1071,6 +1154,8 @@ module tb_fmt;
     ura_fmt_rom_pkg::fmt_lens_t lens;
     int unsigned payload;
     int unsigned length;
+    int unsigned bound;
+    int unsigned head_width;
     int unsigned width;
     int unsigned bulk;
     int unsigned field;
@@ -1106,13 +1191,22 @@ module tb_fmt;
 
       // Length straight or from the count
       word.slot_start = 1'($urandom);
-      word.slot_type = 4'($urandom_range(1, 15));
       word.len_add_count = 1'($urandom);
       word.len_base = 6'($urandom_range(1, payload));
       word.count_max = 6'($urandom_range(payload - word.len_base));
       rec_count = (field > word.count_max) ? word.count_max : field;
       length = word.len_base + (word.len_add_count ? rec_count : 0);
-      if (!word.slot_start) length = unit_open_len;
+      bound = word.len_base + (word.len_add_count ? word.count_max : 0);
+      if (!word.slot_start) begin
+        length = unit_open_len;
+        bound  = unit_open_len;
+      end
+
+      // Header inside the shortest slot, with up to 22 control bits
+      word.slot_head = 16'($urandom);
+      if (word.len_base < 2) word.slot_head[15:8] = '0;
+      head_width = $urandom_range((8 * word.len_base - 4 < 22) ? 8 * word.len_base - 4 : 22);
+      word.head_ctrl_width = 5'(head_width);
 
       // The fetch stage cuts the count
       fetched = ura_fmt_rom_pkg::fmt_count(word, unit_rec);
@@ -1139,8 +1233,11 @@ module tb_fmt;
       width = $urandom_range(1, 64);
       if (width > 8 * length) width = 8 * length;
       word.width_m1 = 6'(width - 1);
-      word.src_bit = 9'($urandom_range(URA_REC_BITS - width));
-      word.dst_bit = 9'($urandom_range(8 * length - width));
+      word.src_bit  = 9'($urandom_range(URA_REC_BITS - width));
+      word.dst_bit  = 9'($urandom_range(8 * length - width));
+      if (word.op == ura_fmt_rom_pkg::FMT_OP_INSERT && $urandom_range(3) == 0) begin
+        word.dst_bit = 9'($urandom_range(8 * bound - width));
+      end
       word.imm = 16'($urandom);
       if (word.op == ura_fmt_rom_pkg::FMT_OP_BRANCH && $urandom_range(1)) begin
         word.imm = 16'(unit_rec >> word.src_bit);
@@ -1154,6 +1251,7 @@ module tb_fmt;
           "lengths at fetch");
       unit_start_len = 7'(word.len_base + (word.len_add_count ? rec_count : 0));
       unit_bulk_len = 7'(bulk);
+      unit_len_bound = 7'(bound);
 
       unit_word = word;
       unit_rotate = word.src != ura_fmt_rom_pkg::FMT_SRC_REC ?
@@ -1162,7 +1260,7 @@ module tb_fmt;
       unit_bulk_rotate = word.bulk_dst - word.bulk_src;
       #1;
 
-      // Model. Type nibble, bulk bytes and field bits are OR-ed where they overlap.
+      // Model. Header, bulk bytes and field bits are OR-ed where they overlap.
       mask = (width == 64) ? '1 : (64'd1 << width) - 1;
       case (word.src)
         ura_fmt_rom_pkg::FMT_SRC_REC: operand = 64'(unit_rec >> word.src_bit) & mask;
@@ -1180,7 +1278,12 @@ module tb_fmt;
         default: ;
       endcase
       slot_expected = '0;
-      if (word.slot_start) slot_expected[3:0] = word.slot_type;
+      if (word.slot_start) begin
+        slot_expected[15:0] = word.slot_head;
+        for (int unsigned index = 0; index < head_width; index++) begin
+          slot_expected[4+index] |= unit_rec[448+index];
+        end
+      end
       for (int unsigned index = 0; index < bulk; index++) begin
         slot_expected[8*(word.bulk_dst+index)+:8] |= unit_rec[8*(word.bulk_src+index)+:8];
       end
@@ -1188,6 +1291,9 @@ module tb_fmt;
         for (int unsigned index = 0; index < width; index++) begin
           slot_expected[word.dst_bit+index] |= operand[index];
         end
+      end
+      for (int unsigned index = 8 * length; index < URA_PAYLOAD_BITS; index++) begin
+        slot_expected[index] = 1'b0;
       end
 
       check(unit_slot_len == 7'(length), $sformatf("field unit slot length %0d", unit_slot_len));
@@ -1209,6 +1315,8 @@ module tb_fmt;
       for (int kind = 0; kind < KIND_COUNT; kind++) latency_case(kind_e'(kind));
 
       throughput_case(300);
+      strm_throughput_case(40, 0);
+      strm_throughput_case(40, 16);
 
       // Longest slots at every payload offset, no credit blocks
       credit_model = 1'b0;
@@ -1276,6 +1384,8 @@ module tb_fmt;
     take_period = 1;
     credit_model = 1'b0;
     credit_gap = 8;
+    credit_interval = 0;
+    credit_run = 0;
     slot_left = 0;
     dense = 1'b0;
     vc_fmt_valid_t1 = 1'b0;
