@@ -77,18 +77,28 @@ The low nibble of window byte 0 is the slot type.
 
    * - case
      - action
-   * - type 0 (NOP)
-     - no record, pop the head, next slot at the start of the following payload
-   * - slot ends inside the head payload
+   * - slot ends inside the head payload and a slot follows
      - record, position moves on by the slot length
+   * - slot ends inside the head payload and a NOP follows
+     - record, pop the head, start flag set
    * - slot ends exactly at the end of the head payload
      - record, pop the head, start flag set
-   * - slot runs into the next payload, which is in the FIFO
+   * - slot runs into the next payload, which is in the FIFO, and a slot follows
      - record, pop the head, position is the remainder counted from the next payload's slot start
+   * - slot runs into the next payload, which is in the FIFO, and a NOP follows
+     - record, pop both, start flag set
    * - slot ends exactly at the end of the next payload
      - record, pop both, start flag set
    * - slot runs into the next payload, which has not arrived
      - wait
+   * - type 0 (NOP) at the start of the slot area
+     - no record, pop the head, start flag set
+
+The transmitter hands over a flit with whatever it holds and pads the rest with NOP, so at full rate most flits carry one slot, or the tail of one slot and the head of the next, followed by padding.
+We therefore look at the byte just past the slot end in the same cycle.
+If its type nibble is 0, the slot finishes its flit, and a flit with one slot and padding costs exactly one cycle.
+For example, with FEC on a B slot at payload byte 7 of a flit with a credit block is followed by a NOP at byte 9, so the framer sends the B record, pops the head and starts at the following payload, all in one cycle.
+A NOP seen at the slot position itself only happens at the start of a slot area (a DATA_CREDIT flit that carries nothing but its credit block), and it still costs a cycle.
 
 A NOP is handled without the table, so entries 0 and 16 are never read.
 The state bit starts at 0 and takes the entry's ``NEXT_STATE`` after every slot that produces a record.
@@ -162,16 +172,19 @@ Timing
 ------
 
 A payload written at the end of r4 is framed in the next cycle, so the first slot of a flit is valid at the receive queue in r6 and the second in the cycle after (7 and 8 cycles from the PHY).
+The parser frames one slot a cycle, and the padding behind a slot costs no extra cycle, so it keeps up with one flit a cycle as long as the flits hold at most one slot each on average.
+Only slots that arrive faster than one a cycle fill the FIFO, and the retry unit then drops and NAKs flits as described above.
 
 The framing loop (position, window, type, table entry, length field, fit checks, pop count and back to the FIFO pointers) is the longest path.
-We keep it short in three ways.
+We keep it short in four ways.
 The head room, the room in both payloads and the position after the length base are formed from registered state and the table entry while the length field is still being shifted out, so only a 7-bit compare and a small adder follow the length field.
 The next payload's credit block is removed with a 2:1 mux, not a shifter.
+The padding lookahead flags every window byte whose type nibble is 0 and shifts the flags by ``LEN_BASE`` while the length field is being shifted out, so only a 128:1 bit select by the length field joins the loop.
 The FIFO selects precomputed pointers and counts by the pop count.
 
 The field masks use the same split, so the slot end is added to a precomputed ``8 * LEN_BASE - OFFSET`` per field.
 
-Mapped to the SG13G2 cells by Yosys and ABC without placement, the unit has about 45,700 cells (0.71 mm²) and the worst register-to-register path is this loop, 36 cells long.
+Mapped to the SG13G2 cells by Yosys and ABC without placement, the unit has about 43,500 cells (0.72 mm²), and the longest register-to-register paths, this loop among them, are 35 cells long.
 It has not yet been timed after placement.
 The table select and the window bits have very high fanout, so buffering will add stages there, and that run decides whether the loop needs more precomputation.
 
@@ -182,5 +195,7 @@ The unit testbench (``dv/unit/prs``) runs the default table for both FEC modes a
 Its encoder builds slots from the table definition, packs them into flits with credit blocks, straddling and NOP padding at random, and writes them at random rates while obeying the room flag.
 Expected records come from a bit-level reference extraction of the encoded slot.
 It also checks the 2 and 3 cycle latency from the write to the first and second record, link down and reset in mid-traffic with a write in the first cycle after each, and the four error cases followed by a full FIFO and no further records.
-The run fails if straddling, a double pop, NOP padding, a full FIFO, waiting for the next flit or a length field was never exercised.
-``ura_prs_checker`` is bound to ``ura_prs`` and checks the FIFO handshake and occupancy, one framing outcome per cycle, the halt after an error and that the state bit changes only on a framed slot.
+A throughput case writes one flit a cycle for both FEC modes, each flit holding one slot of a default kind, or a stream last chunk followed by a slot that straddles into the next flit, and then NOP padding.
+Every record must arrive one cycle after the previous one or two cycles after the write of the flit it ends in, whichever is later, and the FIFO must never fill.
+The run fails if straddling, a double pop, a NOP at a slot area start, a slot finished by the padding behind it, a full FIFO, waiting for the next flit or a length field was never exercised.
+``ura_prs_checker`` is bound to ``ura_prs`` and checks the FIFO handshake and occupancy, one framing outcome per cycle, that a slot followed by padding pops its payload and sets the start flag, the halt after an error and that the state bit changes only on a framed slot.

@@ -13,8 +13,10 @@ module ura_prs_checker
     input logic frame_r5,
     input logic slot_nop_r5,
     input logic take_r5,
+    input logic nop_after_r5,
     input logic bad_slot_r5,
     input logic bad_length_r5,
+    input logic frame_start_r5,
     input logic frame_state_r5,
     input logic frame_halt_r5,
     input logic prs_vc_valid_r6,
@@ -69,6 +71,17 @@ module ura_prs_checker
   assert property (@(posedge clk) disable iff (!rst_n) prs_vc_valid_r6 |-> $past(take_r5))
   else $error("record without a framed slot");
 
+  // Padding after a slot
+  assert property (@(posedge clk) disable iff (!rst_n) take_r5 && nop_after_r5 |->
+                   fifo_pop_r5 != '0)
+  else $error("slot followed by padding did not pop its payload");
+
+  assert property (@(posedge clk) disable iff (!rst_n) take_r5 && nop_after_r5 |=> frame_start_r5)
+  else $error("slot followed by padding did not finish the flit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop_r5 == URA_PRS_POP_BITS'(2) |-> take_r5)
+  else $error("two payloads popped without a framed slot");
+
   // State and halt
   property state_on_slot_p;
     @(posedge clk) disable iff (!rst_n) !lan_all_down && (frame_state_r5 != $past(
@@ -108,8 +121,10 @@ bind ura_prs ura_prs_checker u_ura_prs_checker (
     .frame_r5(frame_r5),
     .slot_nop_r5(slot_nop_r5),
     .take_r5(take_r5),
+    .nop_after_r5(nop_after_r5),
     .bad_slot_r5(bad_slot_r5),
     .bad_length_r5(bad_length_r5),
+    .frame_start_r5(frame_start_r5),
     .frame_state_r5(frame_state_r5),
     .frame_halt_r5(frame_halt_r5),
     .prs_vc_valid_r6(prs_vc_valid_r6),

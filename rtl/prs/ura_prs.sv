@@ -2,10 +2,11 @@
 //
 // We keep up to eight received payloads in a flop FIFO and frame one slot a
 // cycle from a window made of the oldest payload and the one behind it, with
-// credit blocks and padding skipped. The slot type and the state bit pick a
-// table entry, which gives the slot length, the channel and eight fields that
-// are shifted out of the window into the record image lanes. Framing, lookup
-// and extraction all happen in r5, and the record is registered at its end.
+// credit blocks skipped and a slot followed by NOP padding finishing its flit
+// in the same cycle. The slot type and the state bit pick a table entry,
+// which gives the slot length, the channel and eight fields that are shifted
+// out of the window into the record image lanes. Framing, lookup and
+// extraction all happen in r5, and the record is registered at its end.
 module ura_prs
   import ura_pkg::*;
   import ura_prs_pkg::*;
@@ -34,6 +35,7 @@ module ura_prs
   localparam logic [URA_PRS_POS_BITS-1:0] PAYLOAD_MAX = URA_PRS_POS_BITS'(URA_PAYLOAD_MAX_BYTES);
   localparam int unsigned LEN_REACH_BITS = URA_PRS_LEN_FIELD_BITS + (1 << URA_PRS_OFFSET_BITS) - 1;
   localparam int unsigned FEC_HEAD_BITS = URA_PAYLOAD_FEC_BYTES * 8;
+  localparam int unsigned LOOK_BYTES = 1 << URA_PRS_LEN_FIELD_BITS;
 
   typedef enum logic [URA_PRS_POP_BITS-1:0] {
     POP_NONE = 2'd0,
@@ -159,6 +161,25 @@ module ura_prs
       URA_PRS_ROOM_BITS'(entry_r5.len_width);
   assign len_known_r5 = (entry_r5.len_width == '0) || (len_field_end_r5 <= head_bits_r5);
 
+  // Lookahead for padding after the slot. We flag every window byte with a
+  // NOP type nibble and shift the flags by the length base while the length
+  // field is still being extracted, so only a bit select by the length field
+  // is added to the framing loop.
+  logic [LOOK_BYTES-1:0] nop_bytes_r5;
+  logic [LOOK_BYTES-1:0] nop_after_base_r5;
+  logic nop_after_r5;
+
+  for (genvar byte_index = 0; byte_index < LOOK_BYTES; byte_index++) begin : g_nop
+    if (byte_index <= URA_PAYLOAD_MAX_BYTES) begin : g_byte
+      assign nop_bytes_r5[byte_index] = (window_bits_r5[8*byte_index+:4] == URA_SLOT_NOP);
+    end else begin : g_past
+      assign nop_bytes_r5[byte_index] = 1'b0;
+    end
+  end
+
+  assign nop_after_base_r5 = nop_bytes_r5 >> entry_r5.len_base;
+  assign nop_after_r5 = nop_after_base_r5[len_field_r5];
+
   // Checks and framing decision
   logic slot_nop_r5;
   logic len_bad_r5;
@@ -210,7 +231,7 @@ module ura_prs
       frame_update_r5 = 1'b1;
     end else if (take_r5 && fits_head_r5) begin
       frame_update_r5 = 1'b1;
-      if (ends_head_r5) begin
+      if (ends_head_r5 || nop_after_r5) begin
         fifo_pop_r5 = POP_ONE;
         frame_start_next_r5 = 1'b1;
       end else begin
@@ -219,7 +240,7 @@ module ura_prs
       end
     end else if (take_r5) begin
       frame_update_r5 = 1'b1;
-      if (ends_two_r5) begin
+      if (ends_two_r5 || nop_after_r5) begin
         fifo_pop_r5 = POP_TWO;
         frame_start_next_r5 = 1'b1;
       end else begin

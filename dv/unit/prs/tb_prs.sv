@@ -8,6 +8,7 @@ module tb_prs;
   localparam int unsigned CREDIT_SKIP = URA_CREDIT_BYTES;
   localparam int unsigned TIMEOUT_CYCLES = 20000;
   localparam int unsigned STATE_TYPES = 16;
+  localparam int unsigned THROUGHPUT_ROUNDS = 40;
 
   typedef enum int unsigned {
     ERR_BAD_SLOT,
@@ -75,6 +76,13 @@ module tb_prs;
   int unsigned evt_slot_count;
   int unsigned evt_length_count;
 
+  // Timing model inputs: write cycle of every flit and the flit each expected
+  // record ends in
+  int unsigned write_cycle_q[$];
+  int unsigned end_flit_q[$];
+  int unsigned flits_closed;
+  int unsigned slot_end_flit;
+
   // Packer state
   ura_prs_flit_t pack_flit;
   int unsigned pack_pos;
@@ -89,6 +97,7 @@ module tb_prs;
   int unsigned cov_full;
   int unsigned cov_wait_next;
   int unsigned cov_len_field;
+  int unsigned cov_nop_after;
 
   task automatic fail(input string why);
     $display("FAIL prs %s", why);
@@ -345,6 +354,7 @@ module tb_prs;
   function automatic void close_flit();
     tx_q.push_back(pack_flit);
     pack_open = 1'b0;
+    flits_closed++;
   endfunction
 
   function automatic void pad_flit();
@@ -376,6 +386,7 @@ module tb_prs;
       end
       pack_flit.payload[8*pack_pos+:8] = slot[i];
       pack_pos++;
+      slot_end_flit = flits_closed;
       if (pack_pos == payload_len) begin
         close_flit();
       end
@@ -450,11 +461,19 @@ module tb_prs;
     end
     gen_state = entry.next_state;
 
-    // Padding before the slot now and then
+    // Padding before the slot now and then, and now and then a flit that
+    // holds nothing but a NOP
     if (pad_enable && pack_open && ($urandom % 12) == 0) begin
       pad_flit();
     end
+    if (pad_enable && !pack_open && ($urandom % 24) == 0) begin
+      open_flit(1'($urandom));
+      pad_flit();
+    end
     put_slot(slot, 1'b1);
+    if (expected) begin
+      end_flit_q.push_back(slot_end_flit);
+    end
   endfunction
 
   function automatic void gen_stream(input int unsigned records);
@@ -478,6 +497,7 @@ module tb_prs;
         rty_prs_credit_r4  <= tx_q[0].credit;
         void'(tx_q.pop_front());
         last_write_cycle = cycle + 1;
+        write_cycle_q.push_back(cycle + 1);
       end
     end
   end
@@ -533,6 +553,9 @@ module tb_prs;
       if (u_dut.take_r5 && u_dut.entry_r5.len_width != 0) begin
         cov_len_field++;
       end
+      if (u_dut.take_r5 && u_dut.nop_after_r5) begin
+        cov_nop_after++;
+      end
     end
   end
 
@@ -548,6 +571,9 @@ module tb_prs;
     tx_q.delete();
     exp_q.delete();
     arrival_q.delete();
+    write_cycle_q.delete();
+    end_flit_q.delete();
+    flits_closed = 0;
     gen_state = 0;
     pack_open = 1'b0;
     force_next_credit = 1'b0;
@@ -626,6 +652,86 @@ module tb_prs;
     end
     checks++;
     slot.delete();
+  endtask
+
+  // Slot length of a default entry, random where a length field allows
+  function automatic int unsigned random_length(input int unsigned slot_type);
+    ura_prs_entry_t entry = csr_prs_table[slot_type];
+    if (entry.len_width == 0) begin
+      return entry.len_base;
+    end
+    return rand_range(
+        min_len[slot_type], min_u(entry.len_base + (1 << entry.len_width) - 1, payload_len)
+    );
+  endfunction
+
+  // One flit a cycle, each with one slot, or a slot behind a stream last
+  // chunk sized to make it straddle, and NOP padding after it. Every record
+  // must arrive one cycle after the previous one or two cycles after the
+  // write of the flit it ends in, whichever is later, and the FIFO must never
+  // fill.
+  task automatic throughput_case(input ura_fec_e fec_mode);
+    int unsigned kinds[$];
+    int unsigned length;
+    int unsigned first_length;
+    int unsigned low;
+    int unsigned high;
+    int unsigned area;
+    int unsigned full_before;
+    int unsigned previous;
+    int unsigned want;
+    int unsigned last_max;
+
+    link_down(2, fec_mode);
+    load_default_table();
+    last_max = csr_prs_table[URA_SLOT_STRM_LAST].len_base +
+        (1 << csr_prs_table[URA_SLOT_STRM_LAST].len_width) - 1;
+    write_rate = 100;
+    pad_enable = 1'b0;
+    for (int unsigned slot_type = URA_SLOT_AR; slot_type <= URA_SLOT_STRM_JOIN; slot_type++) begin
+      kinds.push_back(slot_type);
+    end
+
+    for (int unsigned round = 0; round < THROUGHPUT_ROUNDS; round++) begin
+      kinds.shuffle();
+      foreach (kinds[i]) begin
+        length = random_length(kinds[i]);
+        open_flit(($urandom % 3) == 0);
+        area = payload_len - pack_pos;
+        low  = (area > length) ? area - length + 1 : 1;
+        low  = (low > min_len[URA_SLOT_STRM_LAST]) ? low : min_len[URA_SLOT_STRM_LAST];
+        high = min_u(area - 1, last_max);
+        if (($urandom % 2) == 0 && low <= high) begin
+          first_length = rand_range(low, high);
+          gen_record(URA_SLOT_STRM_LAST, first_length, 1'b1);
+        end
+        gen_record(kinds[i], length, 1'b1);
+        pad_flit();
+      end
+    end
+
+    full_before = cov_full;
+    drain("throughput");
+    if (cov_full != full_before) begin
+      fail("payload FIFO filled at one flit a cycle");
+    end
+    if (arrival_q.size() != end_flit_q.size()) begin
+      fail("throughput case lost a record");
+    end
+    previous = 0;
+    foreach (arrival_q[i]) begin
+      want = write_cycle_q[end_flit_q[i]] + 2;
+      if (i != 0 && previous + 1 > want) begin
+        want = previous + 1;
+      end
+      if (arrival_q[i] != want) begin
+        fail($sformatf(
+             "throughput record %0d arrived at cycle %0d, expected %0d", i, arrival_q[i], want));
+      end
+      previous = arrival_q[i];
+      checks++;
+    end
+    pad_enable = 1'b1;
   endtask
 
   task automatic traffic_case(input bit default_table, input int unsigned records);
@@ -794,6 +900,7 @@ module tb_prs;
     cov_full = 0;
     cov_wait_next = 0;
     cov_len_field = 0;
+    cov_nop_after = 0;
     rst_n = 1'b0;
     lan_all_down = 1'b1;
     lan_all_fec_mode = URA_FEC_SSC3;
@@ -808,6 +915,10 @@ module tb_prs;
     // Directed latency, with and without a credit block
     latency_case(1'b0);
     latency_case(1'b1);
+
+    // One flit a cycle with NOP padding
+    throughput_case(URA_FEC_SSC3);
+    throughput_case(URA_FEC_NONE);
 
     // Default layouts, then random tables
     for (int unsigned i = 0; i < 4; i++) begin
@@ -833,10 +944,11 @@ module tb_prs;
     // Legal traffic again after the last error
     traffic_case(1'b0, 100);
 
-    $display("coverage: straddle %0d, pop two %0d, nop %0d, full %0d, wait %0d, length field %0d",
-             cov_straddle, cov_pop_two, cov_nop, cov_full, cov_wait_next, cov_len_field);
-    if (cov_straddle == 0 || cov_pop_two == 0 || cov_nop == 0 || cov_full == 0 ||
-        cov_wait_next == 0 || cov_len_field == 0) begin
+    $display(
+        "coverage: straddle %0d, pop two %0d, nop %0d, nop after %0d, full %0d, wait %0d, length field %0d",
+        cov_straddle, cov_pop_two, cov_nop, cov_nop_after, cov_full, cov_wait_next, cov_len_field);
+    if (cov_straddle == 0 || cov_pop_two == 0 || cov_nop == 0 || cov_nop_after == 0 ||
+        cov_full == 0 || cov_wait_next == 0 || cov_len_field == 0) begin
       fail("a framing corner was never reached");
     end
     $display("PASS prs %0d checks", checks);
