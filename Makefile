@@ -42,7 +42,12 @@ $(BUILD)/tb/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
 		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || (tail -40 $(BUILD)/tb/build.log; exit 1)
 
 # One test: make test TEST=name SEED=n. Without TEST, the whole regression.
-test: $(if $(TEST),test-one,regress)
+test:
+ifeq ($(TEST),)
+	$(MAKE) -j4 regress
+else
+	$(MAKE) test-one
+endif
 
 test-one: $(BUILD)/tb/Vtb_top
 	$(BUILD)/tb/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2

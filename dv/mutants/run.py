@@ -66,6 +66,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--all", action="store_true")
+    parser.add_argument("--ids", default="", help="run only these mutant ids")
     args = parser.parse_args()
 
     rows = [l.rstrip("\n").split("\t") for l in open(TABLE).readlines()[1:] if l.strip()]
@@ -73,6 +74,8 @@ def main():
     waived = set(l.split()[0] for l in open(WAIVED) if l.strip() and not l.startswith("#")) \
         if os.path.exists(WAIVED) else set()
     chosen = [r for r in rows if args.all or r[1] in units]
+    if args.ids:
+        chosen = [r for r in chosen if r[0] in args.ids.split(",")]
     root = os.path.abspath(args.build)
     os.makedirs(root, exist_ok=True)
     results = []
