@@ -2,10 +2,11 @@ Lanes
 =====
 
 The lanes unit owns the link state, the 18 physical lanes in each direction and everything between a flit and the lane words.
-It trains the lanes, aligns them, swaps a CONFIG record with the peer and then stripes flits over 16 lanes with a marker beat at fixed beat positions.
+It trains the lanes, aligns them, swaps a CONFIG record with the peer and then stripes flits over 16, 8 or 4 lanes with a marker beat at fixed beat positions.
+The markers also tell us how healthy each lane is, and when a lane in use fails we retrain around it in RECOVERY without losing the link state.
 Each side runs its own state machine, and the two sides keep in step only through the words they send each other, so there is no sideband.
 
-The unit is split into ``ura_lan_ctrl`` (link state and CONFIG), ``ura_lan_tx`` (flit register, PHY output register and word generation), ``ura_lan_rx`` (alignment, framing, marker check and destripe) and 18 copies of ``ura_lan_rx_lane`` (lane input register, training lock and deskew FIFO).
+The unit is split into ``ura_lan_ctrl`` (link state and CONFIG), ``ura_lan_tx`` (flit register, PHY output register and word generation), ``ura_lan_rx`` (lock, alignment, framing and destripe), ``ura_lan_health`` (marker checks and lane health), ``ura_lan_map`` (the logical-to-physical lane map, one copy in each direction) and 18 copies of ``ura_lan_rx_lane`` (lane input register, training lock and deskew FIFO).
 Lane word formats and the CONFIG record are defined in ``ura_lan_pkg``.
 
 Link states
@@ -29,7 +30,7 @@ While ``link_down_req`` is set the link stays DOWN.
    * - TRAIN
      - training words
      - DESKEW
-     - the 16 data lanes are locked and a peer word says the peer is locked too
+     - our receiver is locked (see Training and lock) and a peer word says the peer is locked too
    * - DESKEW
      - deskew words
      - CONFIG
@@ -40,28 +41,81 @@ While ``link_down_req`` is set the link stays DOWN.
      - we hold the peer record and the peer reports holding ours, or its first marker arrives
    * - ACTIVE
      - markers and flits
-     - DOWN
-     - see below
+     - RECOVERY
+     - a lane in use fails, any good lane loses lock, the peer sends training words at a marker beat, or ``link_up_req`` rises with the latched FEC mode
    * - RECOVERY
-     - not built
-     - not built
-     - not built
+     - training words
+     - DESKEW
+     - as for TRAIN
 
-Every state but DOWN goes to DOWN on ``link_down_req``, on ``prt_lan_fatal``, and on a CONFIG record whose FEC mode differs from ours.
-TRAIN, DESKEW and CONFIG go to DOWN when ``csr_all_cfg.train_timeout`` cycles pass without reaching ACTIVE (a value of 0 turns the timeout off).
-ACTIVE goes to DOWN when three or more lanes of one marker beat carry no marker (a wrong tag, lane number or marker count).
-That is how a side learns that its peer went DOWN or was reset, because the peer then sends zero or training words where markers should be.
-A wrong check byte alone does not count, because at a bit error rate of 1e-5 about 8% of lanes see one in every 256-beat marker period.
-Until repair is built, losing three lanes cannot be handled any other way.
+Every state but DOWN goes to DOWN on ``link_down_req``, on ``prt_lan_fatal``, on a CONFIG record whose FEC mode differs from ours, and on a rising ``link_up_req`` whose FEC mode differs from the latched one.
+In the last case the side stays in DOWN for one cycle and then starts TRAIN with the new mode, so a replay buffer kept over a recovery is never sent in the other FEC layout.
+TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when ``csr_all_cfg.train_timeout`` cycles pass without reaching ACTIVE (a value of 0 turns the timeout off).
+TRAIN and RECOVERY also go to DOWN when the receiver settles on fewer than 4 usable lanes.
+ACTIVE goes to DOWN when three or more lanes of one marker beat carry no marker (a wrong tag, lane number or marker count) and fewer than three carry training words, or when three or more carry training words with the fresh-start bit.
+That is how a side learns that its peer went DOWN or was reset, because the peer then sends zero words where markers should be, or is already training again after a quick link-down and link-up.
+The side then stays in DOWN until firmware brings it up, as after any other link loss.
 
 A side that leaves DOWN sets its fresh-start flag and latches ``csr_all_cfg.fec_mode`` into ``lan_all_fec_mode``.
 One cycle after CONFIG ends we pulse ``lan_rty_peer_valid`` with the peer E on ``lan_rty_peer_expected``, and, if either side set the fresh-start flag, ``lan_vc_peer_valid`` with the peer queue depths on ``lan_vc_peer_depth``.
-Recovery is not built yet, so every CONFIG follows DOWN and both pulses come on every link-up.
+After a recovery only ``lan_rty_peer_valid`` pulses, and the retry unit replays from the peer E.
+Note that the flit register may take one flit from retry in the same cycle as the pulse, so the first flit after a recovery can come from the old send pointer and be dropped by the peer as a gap.
 
 The handshakes are safe because each side only moves on when the peer has shown it has moved as far.
 For example, side A leaves TRAIN when it sees B's locked bit, and from then on A sends deskew words.
 B is locked already, sees A's deskew words on its locked lanes and leaves TRAIN as well, even if it never saw A's locked bit.
 DESKEW and CONFIG end the same way, with CONFIG words and the first marker playing the part of the next state's words.
+
+Recovery
+--------
+
+RECOVERY keeps the sequence numbers, the replay buffer, the credit counts and every queue, so ``lan_all_down`` stays low and ``lan_all_active`` is low for the whole retrain.
+A side enters it for one of three reasons: a lane fails as described in Lane health, firmware writes ``link_up_req`` with the latched FEC mode while ACTIVE, or the peer sends training words without the fresh-start bit at one of our marker beats.
+Firmware can use the request to apply a new ``width_cap`` or ``spare_mask`` without going DOWN.
+On entry the transmitter sends training words in place of the next beat, whatever flit it was in the middle of, and the receiver clears its lane locks and deskew FIFOs.
+The peer sees the training words at its next marker beat, which is at most one marker period away, and follows us into RECOVERY.
+Both sides then lock, deskew and swap CONFIG records as in a fresh start, with the new lane maps.
+Because the receiver looks for training words only at marker beat positions, flit payload can never start a recovery.
+We need training words on at least three lanes of a marker beat, so a single lane stuck at a training word is a lane failure and not a recovery request.
+
+A recovering side that finds the fresh-start flag in the peer record, or whose retry unit reports the peer E outside its window (``rty_lan_peer_ok`` low), must not replay old flits into a restarted peer.
+It drives ``lan_all_down`` for one cycle while its state machine stays in CONFIG, sets its own fresh-start flag and carries on as a fresh start.
+The check on ``rty_lan_peer_ok`` is made once, one cycle after the first peer record arrives, because the retry window is stable then.
+The fresh-start flag is watched until we leave CONFIG, and the peer-seen bit is only set after that first look, so the peer always sees our fresh-start flag no later than our peer-seen bit.
+
+For example, side A starts a recovery and, before B has followed, firmware takes A DOWN and straight up again.
+B, already in RECOVERY, locks on A's fresh training words, finds A's fresh-start flag in CONFIG, takes the DOWN actions for one cycle and comes up fresh.
+Had B still been ACTIVE, it would have seen zero words or fresh training words at its next marker beat and gone DOWN instead.
+
+Lane health
+-----------
+
+The receiver checks every marker on every good lane, spares included, and keeps a health record per lane.
+A lane is marked failed when one of the following happens.
+
+* More than ``csr_all_cfg.marker_err_limit`` marker check failures fall in one window of 64 markers. The count restarts at every window. At a bit error rate of 1e-5 a healthy lane fails about 8% of its checks, about 5 in a window, far below the reset limit of 32.
+* Two marker beats in a row carry no marker on the lane (a stuck or dead lane).
+* The lane loses lock, which means its deskew FIFO is empty while another good lane holds 6 words. Such a lane holds up every aligned read, so we ask for a recovery even when the lane is out of use.
+
+A failed lane stays failed until the link goes DOWN, so a flaky lane that locks again in RECOVERY is not taken back.
+A failed lane that is in use starts RECOVERY. A failed lane out of use (a spare or a lane above the width) is only dropped from the good set.
+``lan_csr_status.rx_good_lanes`` shows the lanes that are locked in the chosen orientation and not failed.
+
+Repair and degrade
+------------------
+
+Each direction's lane map is set by its receiver.
+When the receiver settles in TRAIN or RECOVERY, it turns its good-lane mask into a lane-use mask in the transmitter's lane numbering (mirrored when the channel is reversed), keeps the spares only where ``csr_all_cfg.spare_mask`` enables them, and picks the width.
+The width is 16 with 16 or more usable lanes, 8 with 8 or more, 4 with 4 or more, and is then capped by ``csr_all_cfg.width_cap``.
+Both the mask and the width go to the peer in CONFIG.
+
+Both ends build the same map from the mask: logical lane l is the l-th usable lane counted from transmit lane 0.
+One failed data lane therefore shifts every higher logical lane up by one, and logical lane 15 moves onto spare lane 16.
+A second failure uses spare 17 as well. With more failures than enabled spares, the direction runs on the first 8 usable lanes, and then on the first 4.
+For example, with both spares enabled and transmit lane 5 failed, logical lanes 0 to 4 stay on lanes 0 to 4 and logical lanes 5 to 15 use lanes 6 to 16.
+With no spare enabled the same failure gives 8 lanes on transmit lanes 0 to 4 and 6 to 8.
+Lane reversal composes with this, since the receiver reads transmit lane t from receive lane 17-t.
+The two directions are independent, so each may run at its own width. ``lan_csr_status`` shows our transmit width (from the peer record) and our receive width.
 
 Lane words
 ----------
@@ -84,10 +138,10 @@ In DOWN every transmit lane sends zero.
    * - training
      - ``8'hB5``
      - transmit lane
-     - {locked, 2'b00}
+     - {locked, fresh, 1'b0}
      - beat count
      - CRC-8
-     - TRAIN, all 18 lanes
+     - TRAIN and RECOVERY, all 18 lanes
    * - deskew
      - ``8'h96``
      - transmit lane
@@ -96,10 +150,10 @@ In DOWN every transmit lane sends zero.
      - CRC-8
      - DESKEW, all 18 lanes
    * - CONFIG
-     - ``8'hC3``
-     - record bits
-     - record bits
-     - record bits
+     - ``{5'b11000, part}``
+     - record part bits 15:11
+     - record part bits 10:8
+     - record part bits 7:0
      - CRC-8
      - CONFIG, all 18 lanes
    * - marker
@@ -115,24 +169,26 @@ In DOWN every transmit lane sends zero.
      - flit data
      - flit data
      - flit data
-     - ACTIVE, data lanes at flit beats (spare lanes send zero)
+     - ACTIVE, lanes in use at flit beats (other lanes send zero)
 
 The transmit lane is the physical lane number (0 to 17) of the transmitter.
 The beat count is an 8-bit count that goes up by one on every beat the transmitter sends (every cycle with ``phy_tx_ready`` high) and wraps.
 It is the same on all lanes of one beat, and the receiver uses it to line the lanes up.
-The locked bit is set once this side's receiver has locked all 16 data lanes, and the aligned bit once this side's receiver has aligned them.
+The locked bit is set once this side's receiver is locked, and the aligned bit once it has aligned its good lanes.
+The fresh bit of a training word is the fresh-start flag of the sender, so it is clear in RECOVERY.
 
 The CRC-8 of training, deskew and CONFIG words uses the polynomial x^8+x^2+x+1 with a zero initial value and no reflection, taken over bits 31:8 most significant bit first.
-As an example, the training word of lane 0 with the locked bit clear and beat count 0 is ``32'hB500_002A``.
+As an example, the training word of lane 0 with the locked and fresh bits clear and beat count 0 is ``32'hB500_002A``.
 
 A marker word carries the marker count, which is 0 on the first marker after CONFIG and goes up by one at every marker beat.
 Its check byte is the XOR of all bytes of all words sent on that lane since the previous marker.
 The first marker after CONFIG has nothing before it, so its check byte is 0.
-Spare lanes send zero at flit beats, so their markers also carry a check of 0.
+Lanes out of use send zero at flit beats, so their markers also carry a check of 0.
 
-A CONFIG word on logical lane l carries bits [16l+15:16l] of the CONFIG record in its bits 23:8.
-Lanes 16 and 17 carry record bits that are always zero.
-The record is laid out as follows, and every bit not listed is zero.
+The CONFIG record is 128 bits, sent as eight 16-bit parts, one part per beat in the order 0 to 7 and then again.
+Every lane carries the same word, because the transmitter learns its lane map only from the record it is waiting for.
+Parts 1 to 7 come from a copy of the record taken when part 0 is sent, so the parts of one pass always belong together.
+The layout is as follows, and every bit not listed is zero.
 
 .. list-table::
    :header-rows: 1
@@ -144,33 +200,36 @@ The record is laid out as follows, and every bit not listed is zero.
    * - 8
      - FEC mode latched at the last fresh start (1 for SSC3)
    * - 9
-     - fresh start, set by a side that left DOWN
+     - fresh start, set by a side that left DOWN or restarted in CONFIG
    * - 10
      - peer record received
+   * - 12:11
+     - width the peer must send us, coded as ``ura_width_e``
    * - 33:16
-     - receive good-lane mask, bit k for receive physical lane k
+     - lanes the peer may use, bit t for the peer's transmit lane t
    * - 8c+55:8c+48
      - receive queue depth of channel c (``vc_lan_own_depth``), c = 0 to 6 in channel order
 
-The receiver takes a CONFIG record only from a beat where all 16 data lanes carry a CONFIG word with a good CRC-8.
+The receiver reads CONFIG words from its logical lane 0 and takes a record once it has parts 0 to 7 in a row, each with the CONFIG tag and a good CRC-8.
 
 Training and lock
 -----------------
 
-In TRAIN every lane sends training words with its own physical lane number.
+In TRAIN and RECOVERY every lane sends training words with its own physical lane number.
 A receive lane locks after 4 good training words in a row, where good means the right tag, a correct CRC-8, the same lane number each time and a beat count one higher than the word before.
 The lane number must be k or 17-k on receive lane k.
 The first gives a straight lane and the second a reversed one (receive lane k carrying transmit lane 17-k).
-The receiver is locked once all 16 data lanes are locked in one orientation (lanes 0 to 15 straight, or lanes 17 to 2 reversed) and 32 more cycles have passed.
-The wait lets the spares, which may trail by the lane skew, join the good-lane mask.
-The mask and the orientation are frozen when TRAIN ends and shown in ``lan_csr_status``.
+The orientation with more locked lanes wins, and failed lanes are left out.
+The receiver is locked once that set of lanes has stayed the same for 63 cycles and gives at least 4 usable lanes.
+The wait lets lanes that trail by the lane skew, and the spares, join the set.
+The set and the orientation are frozen when TRAIN or RECOVERY ends and shown in ``lan_csr_status``.
 
 Deskew
 ------
 
 Each receive lane has its own 8-word deskew FIFO, written from the lane input register from DESKEW on.
 An empty FIFO shows the input register as its head, so the lane that arrives last adds no cycle.
-To align, we take the beat count c of the first deskew word at the head of the reference lane (the lane carrying logical lane 0) and set the target to c+4.
+To align, we take the beat count c of the first deskew word at the head of the reference lane (the receive lane carrying logical lane 0) and set the target to c+4.
 Every good lane then drops words until its head is a deskew word with the target count and holds there.
 When all good lanes hold, that beat is the first aligned beat, and from then on one beat is read from all good lanes together whenever every one of them has a word.
 With up to 3 cycles of skew, no lane is more than 3 beats ahead of the reference lane, so the target is still to come on every lane, and a holding lane never has more than 4 words queued.
@@ -181,21 +240,25 @@ The aligned read and the logical-to-physical lane map are registered together, g
 Striping and markers
 --------------------
 
-At 16 lanes flit word j (bits [32j+31:32j]) goes to logical lane j, and logical lane l is physical transmit lane l.
-On the receive side, logical lane l is read from physical lane l, or from lane 17-l when the channel is reversed.
+At width W flit word j (bits [32j+31:32j]) goes to logical lane j mod W in beat j div W, so a flit takes one, two or four beats.
+Logical lanes map to physical lanes as described in Repair and degrade, and with no failure at 16 lanes logical lane l is transmit lane l.
+The receiver gathers the beats of a flit in its flit register and raises ``lan_itg_valid_r2`` with the last one.
 
 In ACTIVE the transmitter sends a marker beat on all 18 lanes right after its last CONFIG beat, then ``marker_interval`` flit beats, then a marker, and so on.
 Beats are counted on ``phy_tx_ready``, so at lower lane rates the pattern is the same in beats and longer in cycles.
 For example, with ``marker_interval`` at 4 the beats after CONFIG are M F F F F M F F F F M.
+Because ``marker_interval`` is a multiple of 4, a marker never falls inside a flit at any width.
 
 The flit register holds one flit from retry (registered at the end of t3) and feeds the PHY output register (end of t4).
-``lan_rty_ready_t3`` is high in ACTIVE whenever the flit register is empty or moves to the output register in this cycle, so at full rate a flit taken in cycle t reaches ``phy_tx_data`` in cycle t+2, or t+3 if a marker beat comes first.
+``lan_rty_ready_t3`` is high in ACTIVE whenever the flit register is empty or sends its last beat in this cycle, so at full rate and 16 lanes a flit taken in cycle t reaches ``phy_tx_data`` in cycle t+2, or t+3 if a marker beat comes first.
+At 8 and 4 lanes retry gets one ready cycle in every two or four flit beats.
 Retry must then drive ``rty_lan_valid_t3``.
 Note that ``lan_rty_ready_t3`` depends on ``phy_tx_ready`` through a few gates, so the PHY strobe must come from a register.
 
 The receiver starts counting aligned beats at the first beat after CONFIG whose good lanes all carry the marker tag, and after that it finds markers by count alone.
 Flit beats are never inspected for tags, so no payload can be taken for a marker.
 At each marker beat every good lane is checked for the marker tag, its expected lane number, the marker count and the XOR check, and each lane that fails pulses its bit of ``lan_csr_evt.marker_err``.
+The same beat is checked for training words, which start RECOVERY as described above.
 
 Status and events
 -----------------
@@ -207,12 +270,14 @@ Status and events
      - value
    * - state
      - link state of this side
-   * - tx_width, rx_width
-     - always 16 lanes for now
+   * - tx_width
+     - width we send at, from the peer record
+   * - rx_width
+     - width we receive at, chosen by our receiver
    * - fec_mode
      - FEC mode latched at the last fresh start
    * - rx_good_lanes
-     - receive lanes locked in the chosen orientation, frozen at the end of TRAIN
+     - receive lanes locked in the chosen orientation and not failed
    * - rx_locked_lanes
      - receive lanes locked in either orientation
    * - rx_reversed
@@ -226,35 +291,45 @@ Status and events
    * - trained
      - CONFIG ended and the link went ACTIVE
    * - down
-     - the link went to DOWN from any other state
+     - the link went to DOWN from any other state, or a recovering side restarted in CONFIG
    * - train_timeout
      - the training timeout expired (``down`` pulses as well)
    * - marker_err
      - one bit per receive lane, a failed marker check
    * - recovery
-     - never set for now
+     - the link went from ACTIVE to RECOVERY
 
 Not built yet
 -------------
 
 The following is not built yet.
 
-* RECOVERY, lane failure detection against ``marker_err_limit``, spare repair and degrade to 8 and 4 lanes.
-  The state encoding already has RECOVERY, the transmit and receive lane maps are arrays, and the peer good-lane mask is kept from CONFIG.
-* CONFIG at 8 and 4 lanes, which needs the record spread over more than one beat.
-* ``width_cap`` and ``spare_mask`` are not used. Both spares are trained and checked whenever they lock.
-* ``rty_lan_peer_ok`` is not used, because it only matters for recovery.
 * The first marker after CONFIG is found only when every good lane carries the marker tag.
   A bit error in that one beat makes the receiver start counting at the second marker, which then fails on every lane and takes the link DOWN, so firmware has to bring it up again.
+* Three or more lanes failing within one marker period look like a peer that went DOWN, so the link goes DOWN instead of recovering.
+* When the receiver settles on fewer than 4 lanes in RECOVERY, only that side goes DOWN at once. The peer stays in RECOVERY until its training timeout expires.
+* A lane that starts to work again is only taken back after the link has been DOWN.
+* The unit has not been through synthesis timing. The rank sums of ``ura_lan_map`` are the deepest new logic, and they are only loaded while a side trains.
 
 Verification
 ------------
 
-The unit testbench (``make unit UNIT=lan``) runs two lanes units back to back through a channel model with per-lane skew of 0 to 3 cycles and optional reversal in each direction, at all four lane rates.
-Simple retry models send random flits, a share of them filled with words that look like markers, training or CONFIG words.
-A PHY monitor decodes every transmitted beat from the word formats in this document and checks every marker and flit beat.
-At full rate it also checks the flit latency on both sides (two cycles from ``lan_rty_ready_t3`` to ``phy_tx_data``, and two cycles from the last lane word on ``phy_rx_data`` to ``lan_itg_valid_r2``).
-The testbench checks link-up, the CONFIG values and pulses, in-order delivery of every flit, a single bit error on a spare lane giving exactly one marker error, the training timeout, a FEC mode mismatch and link-down by request or by ``prt_lan_fatal`` in mid-traffic.
-Assertions in ``ura_lan_checker`` cover the legal state transitions, the flit register handshake, marker beat positions and deskew FIFO overflow.
-The testbench passes on seeds 1 to 300.
-The unit has not yet run in the top-level testbench, and it has not been through synthesis timing.
+The unit testbench (``make unit UNIT=lan``) runs two lanes units back to back through a channel model with per-lane skew of 0 to 3 cycles, optional reversal in each direction, all four lane rates and lane faults (stuck at a word, dead at zero, silent with no valid, noisy at a chosen word error rate).
+Simple retry models number their flits, and each receiver accepts only the flit its own E points at, while each transmitter goes back to the E the peer sent in CONFIG, so a flit lost in a recovery comes again and every flit is delivered in order exactly once.
+Runs without recovery also fail on any flit that is not the next one.
+A PHY monitor decodes every transmitted beat from the word formats in this document, builds each direction's lane map from the lane-use mask its receiver sent, and checks every marker, flit beat and CONFIG record against the faults put on the channel.
+At full rate and 16 lanes it also checks the flit latency on both sides (two cycles from ``lan_rty_ready_t3`` to ``phy_tx_data``, and two cycles from the last lane word on ``phy_rx_data`` to ``lan_itg_valid_r2``).
+
+The testbench checks the following.
+
+* Link-up, the CONFIG values and pulses, in-order delivery, single bit errors giving exactly one marker error per lane, the training timeout, a FEC mode mismatch and link-down by request or by ``prt_lan_fatal`` in mid-traffic.
+* Lanes failing at a random point of the traffic, repaired with both spares and with one, until the direction drops to 8 lanes, straight and reversed.
+* With no spare enabled, 8 lanes, then 4, then DOWN, with lanes out of use failing quietly in between.
+* Recovery requested by firmware on either side, a quick link-down and link-up of one side that takes an ACTIVE peer DOWN, the same during a recovery that the peer meets with the restart in CONFIG, a lane failure on top, and a FEC mode change by ``link_up_req`` while ACTIVE that goes DOWN first on both sides.
+* A lane over ``marker_err_limit`` within one window being replaced by a spare.
+* Flits made of valid training words for every lane never starting a recovery.
+* Bit errors at 1e-5 on every lane of both directions for four windows of 64 markers with no lane marked failed.
+
+Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit register handshake, marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
+The testbench passes on seeds 1 to 40 and runs in about two seconds.
+At the top level the unit carries every regression test at 16 lanes, but no top-level test fails a lane or changes the width yet.

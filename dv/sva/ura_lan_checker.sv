@@ -14,6 +14,8 @@ module ura_lan_checker
     input logic tx_flit_valid_t4,
     input logic tx_marker_load,
     input logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index,
+    input ura_lan_mask_t tx_lanes_in_use,
+    input logic ctl_restart,
     input ura_lan_mask_t rx_fifo_overflow,
     input logic rx_marker_beat_r2,
     input logic rx_ctl_framing,
@@ -29,6 +31,7 @@ module ura_lan_checker
   logic active;
   logic flit_load;
   logic [URA_NUM_PHY_LANES-1:0] marker_lanes;
+  logic [URA_NUM_PHY_LANES-1:0] idle_lanes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,12 +43,13 @@ module ura_lan_checker
 
   function automatic logic legal_step(ura_link_state_e from, ura_link_state_e to);
     case (from)
-      URA_LINK_DOWN:   return to inside {URA_LINK_DOWN, URA_LINK_TRAIN};
-      URA_LINK_TRAIN:  return to inside {URA_LINK_TRAIN, URA_LINK_DESKEW, URA_LINK_DOWN};
-      URA_LINK_DESKEW: return to inside {URA_LINK_DESKEW, URA_LINK_CONFIG, URA_LINK_DOWN};
-      URA_LINK_CONFIG: return to inside {URA_LINK_CONFIG, URA_LINK_ACTIVE, URA_LINK_DOWN};
-      URA_LINK_ACTIVE: return to inside {URA_LINK_ACTIVE, URA_LINK_DOWN};
-      default:         return 1'b0;
+      URA_LINK_DOWN:     return to inside {URA_LINK_DOWN, URA_LINK_TRAIN};
+      URA_LINK_TRAIN:    return to inside {URA_LINK_TRAIN, URA_LINK_DESKEW, URA_LINK_DOWN};
+      URA_LINK_DESKEW:   return to inside {URA_LINK_DESKEW, URA_LINK_CONFIG, URA_LINK_DOWN};
+      URA_LINK_CONFIG:   return to inside {URA_LINK_CONFIG, URA_LINK_ACTIVE, URA_LINK_DOWN};
+      URA_LINK_ACTIVE:   return to inside {URA_LINK_ACTIVE, URA_LINK_RECOVERY, URA_LINK_DOWN};
+      URA_LINK_RECOVERY: return to inside {URA_LINK_RECOVERY, URA_LINK_DESKEW, URA_LINK_DOWN};
+      default:           return 1'b0;
     endcase
   endfunction
 
@@ -56,6 +60,7 @@ module ura_lan_checker
     for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
       marker_lanes[lane] = (phy_tx_data[lane][31:24] == URA_LAN_TAG_MARKER) &&
           (phy_tx_data[lane][23:19] == ura_lan_index_t'(lane)) && (phy_tx_data[lane][18:16] == '0);
+      idle_lanes[lane] = (phy_tx_data[lane] == '0);
     end
   end
 
@@ -65,7 +70,18 @@ module ura_lan_checker
 
   a_state_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lan_all_down == (ctl_state == URA_LINK_DOWN)) && (lan_all_active == active));
+      (lan_all_down == ((ctl_state == URA_LINK_DOWN) || ctl_restart)) &&
+      (lan_all_active == active));
+
+  a_restart_in_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_restart |-> (ctl_state == URA_LINK_CONFIG) && !$past(
+      ctl_restart
+  ));
+
+  a_recovery_keeps_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_state == URA_LINK_RECOVERY) |-> !lan_all_down && !lan_all_active);
 
   a_peer_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,10 +118,15 @@ module ura_lan_checker
       phy_tx_ready && active && (tx_beat_index == csr_all_cfg.marker_interval) |=>
       (tx_beat_index == '0));
 
-  a_tx_spare_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flit_load |=> (phy_tx_data[URA_NUM_PHY_LANES-1] == '0) &&
-      (phy_tx_data[URA_NUM_PHY_LANES-2] == '0));
+  a_tx_unused_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) flit_load |=> &(idle_lanes | $past(
+      tx_lanes_in_use
+  )));
+
+  a_tx_width_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> $countones(
+      tx_lanes_in_use
+  ) inside {4, 8, 16});
 
   a_rx_marker_framed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,6 +157,8 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .tx_flit_valid_t4(tx_flit_valid_t4),
     .tx_marker_load(tx_marker_load),
     .tx_beat_index(tx_beat_index),
+    .tx_lanes_in_use(tx_lanes_in_use),
+    .ctl_restart(ctl_restart),
     .rx_fifo_overflow(rx_fifo_overflow),
     .rx_marker_beat_r2(rx_marker_beat_r2),
     .rx_ctl_framing(rx_ctl_framing),

@@ -38,21 +38,31 @@ module ura_lan
 );
 
   ura_link_state_e ctl_state;
+  logic ctl_rx_relock;
   logic ctl_rx_framing_enable;
   ura_lan_cfg_rec_t ctl_tx_cfg_rec;
+  ura_lan_mask_t ctl_tx_use_lanes;
+  ura_width_e ctl_tx_width;
   ura_fec_e ctl_fec_mode;
+  logic ctl_restart;
   logic ctl_evt_trained;
+  logic ctl_evt_recovery;
   logic ctl_evt_down;
   logic ctl_evt_train_timeout;
 
   logic rx_ctl_locked;
   logic rx_ctl_peer_locked;
+  logic rx_ctl_too_few;
   logic rx_ctl_aligned;
   logic rx_ctl_peer_aligned;
   logic rx_ctl_cfg_valid;
   ura_lan_cfg_rec_t rx_ctl_cfg_rec;
   logic rx_ctl_framing;
   logic rx_ctl_link_lost;
+  logic rx_ctl_lane_failed;
+  logic rx_ctl_peer_recovery;
+  ura_lan_mask_t rx_ctl_use_lanes;
+  ura_width_e rx_ctl_width;
   ura_lan_mask_t rx_ctl_good_lanes;
   ura_lan_mask_t rx_ctl_locked_lanes;
   logic rx_ctl_reversed;
@@ -65,12 +75,8 @@ module ura_lan
   logic tx_flit_valid_t4;
   logic tx_marker_load;
   logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index;
+  ura_lan_mask_t tx_lanes_in_use;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  /* verilator lint_off UNUSEDSIGNAL */  // peer E acceptance matters only for recovery
-  logic unused_peer_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_peer_ok = rty_lan_peer_ok;
 
   ura_lan_ctrl u_ctrl (
       .clk(clk),
@@ -79,24 +85,34 @@ module ura_lan
       .prt_lan_fatal(prt_lan_fatal),
       .rx_ctl_locked(rx_ctl_locked),
       .rx_ctl_peer_locked(rx_ctl_peer_locked),
+      .rx_ctl_too_few(rx_ctl_too_few),
       .rx_ctl_aligned(rx_ctl_aligned),
       .rx_ctl_peer_aligned(rx_ctl_peer_aligned),
       .rx_ctl_cfg_valid(rx_ctl_cfg_valid),
       .rx_ctl_cfg_rec(rx_ctl_cfg_rec),
       .rx_ctl_framing(rx_ctl_framing),
       .rx_ctl_link_lost(rx_ctl_link_lost),
-      .rx_ctl_good_lanes(rx_ctl_good_lanes),
+      .rx_ctl_lane_failed(rx_ctl_lane_failed),
+      .rx_ctl_peer_recovery(rx_ctl_peer_recovery),
+      .rx_ctl_use_lanes(rx_ctl_use_lanes),
+      .rx_ctl_width(rx_ctl_width),
       .rty_lan_rx_expected(rty_lan_rx_expected),
+      .rty_lan_peer_ok(rty_lan_peer_ok),
       .vc_lan_own_depth(vc_lan_own_depth),
       .ctl_state(ctl_state),
+      .ctl_rx_relock(ctl_rx_relock),
       .ctl_rx_framing_enable(ctl_rx_framing_enable),
       .ctl_tx_cfg_rec(ctl_tx_cfg_rec),
+      .ctl_tx_use_lanes(ctl_tx_use_lanes),
+      .ctl_tx_width(ctl_tx_width),
       .ctl_fec_mode(ctl_fec_mode),
+      .ctl_restart(ctl_restart),
       .lan_rty_peer_expected(lan_rty_peer_expected),
       .lan_rty_peer_valid(lan_rty_peer_valid),
       .lan_vc_peer_depth(lan_vc_peer_depth),
       .lan_vc_peer_valid(lan_vc_peer_valid),
       .ctl_evt_trained(ctl_evt_trained),
+      .ctl_evt_recovery(ctl_evt_recovery),
       .ctl_evt_down(ctl_evt_down),
       .ctl_evt_train_timeout(ctl_evt_train_timeout)
   );
@@ -113,10 +129,13 @@ module ura_lan
       .rx_tx_locked(rx_ctl_locked),
       .rx_tx_aligned(rx_ctl_aligned),
       .ctl_tx_cfg_rec(ctl_tx_cfg_rec),
+      .ctl_tx_use_lanes(ctl_tx_use_lanes),
+      .ctl_tx_width(ctl_tx_width),
       .csr_tx_marker_interval(csr_all_cfg.marker_interval),
       .tx_flit_valid_t4(tx_flit_valid_t4),
       .tx_marker_load(tx_marker_load),
-      .tx_beat_index(tx_beat_index)
+      .tx_beat_index(tx_beat_index),
+      .tx_lanes_in_use(tx_lanes_in_use)
   );
 
   ura_lan_rx u_rx (
@@ -125,16 +144,25 @@ module ura_lan
       .phy_rx_data(phy_rx_data),
       .phy_rx_valid(phy_rx_valid),
       .ctl_rx_state(ctl_state),
+      .ctl_rx_relock(ctl_rx_relock),
       .ctl_rx_framing_enable(ctl_rx_framing_enable),
       .csr_rx_marker_interval(csr_all_cfg.marker_interval),
+      .csr_rx_marker_err_limit(csr_all_cfg.marker_err_limit),
+      .csr_rx_spare_mask(csr_all_cfg.spare_mask),
+      .csr_rx_width_cap(csr_all_cfg.width_cap),
       .rx_ctl_locked(rx_ctl_locked),
       .rx_ctl_peer_locked(rx_ctl_peer_locked),
+      .rx_ctl_too_few(rx_ctl_too_few),
       .rx_ctl_aligned(rx_ctl_aligned),
       .rx_ctl_peer_aligned(rx_ctl_peer_aligned),
       .rx_ctl_cfg_valid(rx_ctl_cfg_valid),
       .rx_ctl_cfg_rec(rx_ctl_cfg_rec),
       .rx_ctl_framing(rx_ctl_framing),
       .rx_ctl_link_lost(rx_ctl_link_lost),
+      .rx_ctl_lane_failed(rx_ctl_lane_failed),
+      .rx_ctl_peer_recovery(rx_ctl_peer_recovery),
+      .rx_ctl_use_lanes(rx_ctl_use_lanes),
+      .rx_ctl_width(rx_ctl_width),
       .rx_ctl_good_lanes(rx_ctl_good_lanes),
       .rx_ctl_locked_lanes(rx_ctl_locked_lanes),
       .rx_ctl_reversed(rx_ctl_reversed),
@@ -146,16 +174,17 @@ module ura_lan
       .rx_beat_index_r1(rx_beat_index_r1)
   );
 
-  // Link state and status
-  assign lan_all_down = (ctl_state == URA_LINK_DOWN);
+  // Link state and status. A recovering side whose peer restarted holds
+  // lan_all_down for one cycle while its state machine stays in CONFIG.
+  assign lan_all_down = (ctl_state == URA_LINK_DOWN) || ctl_restart;
   assign lan_all_active = (ctl_state == URA_LINK_ACTIVE);
   assign lan_all_fec_mode = ctl_fec_mode;
 
   always_comb begin
     lan_csr_status = '0;
     lan_csr_status.state = ctl_state;
-    lan_csr_status.tx_width = URA_WIDTH_16;
-    lan_csr_status.rx_width = URA_WIDTH_16;
+    lan_csr_status.tx_width = ctl_tx_width;
+    lan_csr_status.rx_width = rx_ctl_width;
     lan_csr_status.fec_mode = ctl_fec_mode;
     lan_csr_status.rx_good_lanes = rx_ctl_good_lanes;
     lan_csr_status.rx_locked_lanes = rx_ctl_locked_lanes;
@@ -165,7 +194,7 @@ module ura_lan
   always_comb begin
     lan_csr_evt = '0;
     lan_csr_evt.trained = ctl_evt_trained;
-    lan_csr_evt.recovery = 1'b0;
+    lan_csr_evt.recovery = ctl_evt_recovery;
     lan_csr_evt.down = ctl_evt_down;
     lan_csr_evt.train_timeout = ctl_evt_train_timeout;
     lan_csr_evt.marker_err = rx_csr_marker_err;

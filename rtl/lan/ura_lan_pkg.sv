@@ -2,10 +2,11 @@
 package ura_lan_pkg;
   import ura_pkg::*;
 
-  // Tag bytes, bits 31:24 of a lane word
+  // Tag bytes, bits 31:24 of a lane word. A CONFIG word has a 5-bit tag and
+  // the record part number in bits 26:24.
   localparam logic [7:0] URA_LAN_TAG_TRAIN = 8'hB5;
   localparam logic [7:0] URA_LAN_TAG_DESKEW = 8'h96;
-  localparam logic [7:0] URA_LAN_TAG_CONFIG = 8'hC3;
+  localparam logic [4:0] URA_LAN_TAG_CONFIG = 5'b11000;
   localparam logic [7:0] URA_LAN_TAG_MARKER = 8'h4D;
 
   // Sizes
@@ -16,15 +17,24 @@ package ura_lan_pkg;
   localparam int unsigned URA_LAN_FIFO_DEPTH = 8;
   localparam int unsigned URA_LAN_FIFO_COUNT_BITS = $clog2(URA_LAN_FIFO_DEPTH + 1);
   localparam int unsigned URA_LAN_TIMER_BITS = 24;
-  localparam int unsigned URA_LAN_CFG_LANE_BITS = 16;
-  localparam int unsigned URA_LAN_CFG_BITS = URA_NUM_LANES * URA_LAN_CFG_LANE_BITS;
+  localparam int unsigned URA_LAN_CFG_PART_BITS = 16;
+  localparam int unsigned URA_LAN_CFG_PARTS = 8;
+  localparam int unsigned URA_LAN_CFG_BITS = URA_LAN_CFG_PARTS * URA_LAN_CFG_PART_BITS;
+  localparam int unsigned URA_LAN_PART_BITS = $clog2(URA_LAN_CFG_PARTS);
+  localparam int unsigned URA_LAN_SUB_BITS = 2;
 
   // Training and deskew thresholds
   localparam int unsigned URA_LAN_LOCK_WORDS = 4;
-  localparam int unsigned URA_LAN_SETTLE_BITS = 5;
+  localparam int unsigned URA_LAN_SETTLE_BITS = 6;
   localparam logic [URA_LAN_COUNT_BITS-1:0] URA_LAN_ALIGN_AHEAD = 8'd4;
   localparam logic [URA_LAN_FIFO_COUNT_BITS-1:0] URA_LAN_ALIGN_FILL_LIMIT = 4'd6;
   localparam int unsigned URA_LAN_LOST_LANES = 3;
+  localparam int unsigned URA_LAN_MIN_LANES = 4;
+  localparam int unsigned URA_LAN_FRESH_BIT = 17;
+
+  // Lane health
+  localparam int unsigned URA_LAN_WINDOW_BITS = 6;
+  localparam int unsigned URA_LAN_ERR_COUNT_BITS = URA_LAN_WINDOW_BITS + 1;
 
   typedef logic [URA_LAN_INDEX_BITS-1:0] ura_lan_index_t;
   typedef logic [URA_LAN_COUNT_BITS-1:0] ura_lan_count_t;
@@ -37,7 +47,8 @@ package ura_lan_pkg;
     logic [7:0]     tag;
     ura_lan_index_t lane;
     logic           flag;
-    logic [1:0]     reserved;
+    logic           fresh;
+    logic           reserved;
     ura_lan_count_t count;
     ura_lan_check_t check;
   } ura_lan_ctl_word_t;
@@ -51,20 +62,22 @@ package ura_lan_pkg;
     ura_lan_check_t check;
   } ura_lan_marker_word_t;
 
-  // CONFIG word
+  // CONFIG word, one record part per beat
   typedef struct packed {
-    logic [7:0]                       tag;
-    logic [URA_LAN_CFG_LANE_BITS-1:0] data;
+    logic [4:0]                       tag;
+    logic [URA_LAN_PART_BITS-1:0]     part;
+    logic [URA_LAN_CFG_PART_BITS-1:0] data;
     ura_lan_check_t                   check;
   } ura_lan_cfg_word_t;
 
-  // CONFIG record, 16 bits per data lane
+  // CONFIG record, sent as eight 16-bit parts
   typedef struct packed {
     logic [URA_LAN_CFG_BITS-105:0] reserved_high;
     ura_depths_t                   depth;
     logic [13:0]                   reserved_mid;
-    ura_lan_mask_t                 good_lanes;
-    logic [4:0]                    reserved_low;
+    ura_lan_mask_t                 use_lanes;
+    logic [2:0]                    reserved_low;
+    ura_width_e                    width;
     logic                          peer_seen;
     logic                          fresh;
     ura_fec_e                      fec_mode;
@@ -86,17 +99,18 @@ package ura_lan_pkg;
   endfunction
 
   // Training or deskew word
-  function automatic ura_lan_word_t ura_lan_ctl_word(logic [7:0] tag, ura_lan_index_t lane,
-                                                     logic flag, ura_lan_count_t count);
+  function automatic ura_lan_word_t ura_lan_ctl_word(
+      logic [7:0] tag, ura_lan_index_t lane, logic flag, logic fresh, ura_lan_count_t count);
     logic [23:0] body;
-    body = {tag, lane, flag, 2'b00, count};
+    body = {tag, lane, flag, fresh, 1'b0, count};
     return {body, ura_lan_crc8(body)};
   endfunction
 
   // CONFIG word
-  function automatic ura_lan_word_t ura_lan_cfg_word(logic [URA_LAN_CFG_LANE_BITS-1:0] data);
+  function automatic ura_lan_word_t ura_lan_cfg_word(logic [URA_LAN_PART_BITS-1:0] part,
+                                                     logic [URA_LAN_CFG_PART_BITS-1:0] data);
     logic [23:0] body;
-    body = {URA_LAN_TAG_CONFIG, data};
+    body = {URA_LAN_TAG_CONFIG, part, data};
     return {body, ura_lan_crc8(body)};
   endfunction
 
@@ -107,6 +121,43 @@ package ura_lan_pkg;
   // XOR of the four bytes of a word
   function automatic ura_lan_check_t ura_lan_byte_xor(ura_lan_word_t word);
     return word[31:24] ^ word[23:16] ^ word[15:8] ^ word[7:0];
+  endfunction
+
+  // Widest width that count lanes can carry, capped by the firmware request
+  function automatic ura_width_e ura_lan_pick_width(ura_lan_index_t count, ura_width_e cap);
+    ura_width_e width;
+    if (count >= ura_lan_index_t'(URA_NUM_LANES)) begin
+      width = URA_WIDTH_16;
+    end else if (count >= ura_lan_index_t'(URA_NUM_LANES / 2)) begin
+      width = URA_WIDTH_8;
+    end else begin
+      width = URA_WIDTH_4;
+    end
+    if (cap == URA_WIDTH_8 && width == URA_WIDTH_16) begin
+      width = URA_WIDTH_8;
+    end else if (cap != URA_WIDTH_16 && cap != URA_WIDTH_8) begin
+      width = URA_WIDTH_4;
+    end
+    return width;
+  endfunction
+
+  // Last beat number of a flit at a width
+  function automatic logic [URA_LAN_SUB_BITS-1:0] ura_lan_last_sub(ura_width_e width);
+    case (width)
+      URA_WIDTH_8: return 2'd1;
+      URA_WIDTH_4: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // Flit word carried by logical lane l in beat sub of a flit
+  function automatic logic [3:0] ura_lan_word_index(ura_width_e width, logic [3:0] lane,
+                                                    logic [URA_LAN_SUB_BITS-1:0] sub);
+    case (width)
+      URA_WIDTH_8: return {sub[0], lane[2:0]};
+      URA_WIDTH_4: return {sub, lane[1:0]};
+      default: return lane;
+    endcase
   endfunction
 
   // Physical lane facing physical lane k across a reversed channel

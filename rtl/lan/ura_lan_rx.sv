@@ -1,11 +1,12 @@
-// Receive lanes: lock, deskew, framing, marker check and destripe
+// Receive lanes: lock, deskew, framing and destripe
 //
 // Each physical lane locks on training words and then feeds its own deskew
 // FIFO. In DESKEW we pick a beat count a few beats ahead of the reference lane
 // and let every lane drop words until its head carries that count, after which
 // one aligned beat is read across all good lanes whenever each has a word. From
 // the first marker after CONFIG we count aligned beats, so marker beats are
-// known by position and flit beats are never searched for patterns.
+// known by position and flit beats are never searched for patterns. At 8 or 4
+// lanes we gather two or four beats into one flit before handing it on.
 module ura_lan_rx
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -17,17 +18,26 @@ module ura_lan_rx
     input logic [URA_NUM_PHY_LANES-1:0] phy_rx_valid,
 
     input ura_link_state_e ctl_rx_state,
+    input logic ctl_rx_relock,
     input logic ctl_rx_framing_enable,
     input logic [URA_LAN_INTERVAL_BITS-1:0] csr_rx_marker_interval,
+    input logic [7:0] csr_rx_marker_err_limit,
+    input logic [URA_NUM_SPARES-1:0] csr_rx_spare_mask,
+    input ura_width_e csr_rx_width_cap,
 
     output logic rx_ctl_locked,
     output logic rx_ctl_peer_locked,
+    output logic rx_ctl_too_few,
     output logic rx_ctl_aligned,
     output logic rx_ctl_peer_aligned,
     output logic rx_ctl_cfg_valid,
     output ura_lan_cfg_rec_t rx_ctl_cfg_rec,
     output logic rx_ctl_framing,
     output logic rx_ctl_link_lost,
+    output logic rx_ctl_lane_failed,
+    output logic rx_ctl_peer_recovery,
+    output ura_lan_mask_t rx_ctl_use_lanes,
+    output ura_width_e rx_ctl_width,
     output ura_lan_mask_t rx_ctl_good_lanes,
     output ura_lan_mask_t rx_ctl_locked_lanes,
     output logic rx_ctl_reversed,
@@ -54,19 +64,38 @@ module ura_lan_rx
   logic [URA_NUM_PHY_LANES-1:0][URA_LAN_FIFO_COUNT_BITS-1:0] fifo_count;
   ura_lan_mask_t fifo_pop;
   ura_lan_mask_t fifo_write_enable;
+  logic locking;
   logic lock_clear;
-  logic lock_enable;
   logic fifo_clear;
 
   // Lock state
-  logic straight_locked;
-  logic reversed_locked;
-  logic locked_q;
+  ura_lan_index_t straight_count;
+  ura_lan_index_t reversed_count;
+  logic orient_reversed;
+  ura_lan_mask_t lock_mask;
+  ura_lan_mask_t lock_mask_q;
   logic [URA_LAN_SETTLE_BITS-1:0] settle_q;
+  logic settled;
+  logic locked_q;
+  logic too_few_q;
   logic reversed_q;
   ura_lan_mask_t good_lanes_q;
+  ura_lan_mask_t read_lanes;
+  ura_lan_mask_t use_next;
+  ura_lan_mask_t use_lanes_q;
+  ura_lan_index_t use_count;
+  ura_width_e width_q;
   ura_lan_mask_t peer_lock_word;
   logic peer_locked_q;
+
+  // Lane map
+  ura_lan_index_t map_physical[URA_NUM_LANES];
+  /* verilator lint_off UNUSEDSIGNAL */  // the logical lane of each physical lane is not needed here
+  logic [URA_NUM_PHY_LANES-1:0][3:0] map_logical;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ura_lan_mask_t map_in_use;
+  ura_lan_mask_t rx_in_use;
+  ura_lan_index_t rx_lane_physical[URA_NUM_LANES];
 
   // Alignment
   logic aligning;
@@ -85,7 +114,7 @@ module ura_lan_rx
   logic overfill;
   logic read_fire;
 
-  // Framing
+  // Framing and flit assembly
   ura_lan_mask_t head_marker_tag;
   logic all_marker_tag;
   logic framing_q;
@@ -93,37 +122,43 @@ module ura_lan_rx
   logic [URA_LAN_INTERVAL_BITS-1:0] beat_index_next;
   logic beat_marker;
   logic beat_flit;
-
-  // Receive lane map and aligned beat
-  ura_lan_index_t rx_lane_physical[URA_NUM_LANES];
-  ura_lan_word_t [URA_NUM_LANES-1:0] destripe_words;
+  logic [URA_LAN_SUB_BITS-1:0] sub_q;
+  logic sub_last;
+  logic [URA_NUM_LANES-1:0] word_write;
+  ura_lan_index_t word_lane[URA_NUM_LANES];
   ura_lan_word_t [URA_NUM_PHY_LANES-1:0] beat_q;
   ura_lan_word_t [URA_NUM_LANES-1:0] flit_words_q;
   logic beat_valid_q;
   logic beat_marker_q;
+  logic beat_flit_q;
   logic flit_valid_q;
 
-  // Beat checks
-  /* verilator lint_off UNUSEDSIGNAL */  // only tag and flag are read
+  // CONFIG assembly
+  /* verilator lint_off UNUSEDSIGNAL */  // tags, flag, part and data are read, the CRC whole
   ura_lan_ctl_word_t first_word;
+  ura_lan_cfg_word_t cfg_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  ura_lan_cfg_word_t [URA_NUM_LANES-1:0] cfg_words;
-  logic [URA_NUM_LANES-1:0] cfg_word_ok;
-  ura_lan_marker_word_t [URA_NUM_PHY_LANES-1:0] marker_words;
-  ura_lan_mask_t marker_found;
-  ura_lan_mask_t marker_ok;
-  ura_lan_mask_t marker_missing_q;
-  ura_lan_check_t [URA_NUM_PHY_LANES-1:0] check_q;
-  ura_lan_count_t marker_count_q;
-  ura_lan_mask_t marker_err_q;
-  logic [URA_LAN_INDEX_BITS-1:0] marker_missing_lanes;
+  logic cfg_word_ok;
+  logic cfg_accept;
+  logic cfg_run_q;
+  logic [URA_LAN_PART_BITS-1:0] cfg_expect_q;
+  logic [URA_LAN_CFG_PARTS-1:0][URA_LAN_CFG_PART_BITS-1:0] cfg_parts_q;
+  logic cfg_valid_q;
+
+  // Lane health
+  ura_lan_mask_t starving;
+  ura_lan_mask_t failed;
+  logic lost_lock;
+  logic peer_recovery;
+  logic link_lost;
 
   // Lane controls
-  assign lock_clear = (ctl_rx_state == URA_LINK_DOWN);
-  assign lock_enable = (ctl_rx_state == URA_LINK_TRAIN);
-  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || (ctl_rx_state == URA_LINK_TRAIN);
+  assign locking = (ctl_rx_state == URA_LINK_TRAIN) || (ctl_rx_state == URA_LINK_RECOVERY);
+  assign lock_clear = (ctl_rx_state == URA_LINK_DOWN) || ctl_rx_relock;
+  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking;
+  assign read_lanes = good_lanes_q & ~failed;
   assign fifo_write_enable = (ctl_rx_state == URA_LINK_DESKEW) ||
-      (ctl_rx_state == URA_LINK_CONFIG) || (ctl_rx_state == URA_LINK_ACTIVE) ? good_lanes_q : '0;
+      (ctl_rx_state == URA_LINK_CONFIG) || (ctl_rx_state == URA_LINK_ACTIVE) ? read_lanes : '0;
 
   for (genvar lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin : g_lane
     ura_lan_rx_lane #(
@@ -134,7 +169,7 @@ module ura_lan_rx
         .phy_rx_data(phy_rx_data[lane]),
         .phy_rx_valid(phy_rx_valid[lane]),
         .lock_clear(lock_clear),
-        .lock_enable(lock_enable),
+        .lock_enable(locking),
         .fifo_clear(fifo_clear),
         .fifo_write_enable(fifo_write_enable[lane]),
         .fifo_pop(fifo_pop[lane]),
@@ -150,32 +185,96 @@ module ura_lan_rx
     );
   end
 
-  // Orientation and good lanes, frozen when TRAIN ends
-  assign straight_locked = &locked_straight[URA_NUM_LANES-1:0];
-  assign reversed_locked = &locked_reversed[URA_NUM_PHY_LANES-1:URA_NUM_SPARES];
+  // Orientation and lock. The orientation with more locked lanes wins, and we
+  // call the receiver locked once that set of lanes has stayed the same for
+  // the settle time, which lets lanes that trail by the skew join it.
+  always_comb begin
+    straight_count = '0;
+    reversed_count = '0;
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      straight_count = straight_count + ura_lan_index_t'(locked_straight[lane]);
+      reversed_count = reversed_count + ura_lan_index_t'(locked_reversed[lane]);
+    end
+  end
 
-  // We wait a few cycles after the data lanes lock so that the spares, which
-  // may lag by the lane skew, make it into the good-lane mask.
+  assign orient_reversed = (reversed_count > straight_count);
+  assign lock_mask = (orient_reversed ? locked_reversed : locked_straight) & ~failed;
+  assign settled = (settle_q == '1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lock_mask_q <= '0;
       settle_q <= '0;
       locked_q <= 1'b0;
+      too_few_q <= 1'b0;
       reversed_q <= 1'b0;
       good_lanes_q <= '0;
-    end else if (ctl_rx_state == URA_LINK_DOWN) begin
+    end else if (lock_clear) begin
+      lock_mask_q <= '0;
       settle_q <= '0;
       locked_q <= 1'b0;
+      too_few_q <= 1'b0;
       reversed_q <= 1'b0;
       good_lanes_q <= '0;
-    end else if (ctl_rx_state == URA_LINK_TRAIN) begin
-      if (!(straight_locked || reversed_locked)) begin
+    end else if (locking) begin
+      lock_mask_q <= lock_mask;
+      if (lock_mask != lock_mask_q || lock_mask == '0) begin
         settle_q <= '0;
-      end else if (settle_q != '1) begin
+      end else if (!settled) begin
         settle_q <= settle_q + 1'b1;
       end
-      locked_q <= (settle_q == '1);
-      reversed_q <= !straight_locked && reversed_locked;
-      good_lanes_q <= straight_locked ? locked_straight : locked_reversed;
+      locked_q <= settled && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
+      too_few_q <= settled && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
+      reversed_q <= orient_reversed;
+      good_lanes_q <= lock_mask;
+    end
+  end
+
+  // Lanes the peer may use, in its transmit numbering, and our receive width
+  always_comb begin
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      use_next[lane] = reversed_q ? good_lanes_q[LastLane-ura_lan_index_t'(lane)] :
+          good_lanes_q[lane];
+    end
+    use_next[URA_NUM_PHY_LANES-1:URA_NUM_LANES] =
+        use_next[URA_NUM_PHY_LANES-1:URA_NUM_LANES] & csr_rx_spare_mask;
+  end
+
+  always_comb begin
+    use_count = '0;
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      use_count = use_count + ura_lan_index_t'(use_lanes_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_lanes_q <= '0;
+      width_q <= URA_WIDTH_16;
+    end else if (locking) begin
+      use_lanes_q <= use_next;
+      width_q <= ura_lan_pick_width(use_count, csr_rx_width_cap);
+    end
+  end
+
+  ura_lan_map u_map (
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_load(locking),
+      .map_use_lanes(use_lanes_q),
+      .map_width(width_q),
+      .map_physical(map_physical),
+      .map_logical(map_logical),
+      .map_in_use(map_in_use)
+  );
+
+  // Receive lane map
+  always_comb begin
+    for (int lane = 0; lane < URA_NUM_LANES; lane++) begin
+      rx_lane_physical[lane] = reversed_q ? LastLane - map_physical[lane] : map_physical[lane];
+    end
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      rx_in_use[lane] = reversed_q ? map_in_use[LastLane-ura_lan_index_t'(lane)] : map_in_use[lane];
     end
   end
 
@@ -194,15 +293,7 @@ module ura_lan_rx
     if (!rst_n) begin
       peer_locked_q <= 1'b0;
     end else begin
-      peer_locked_q <= (ctl_rx_state == URA_LINK_TRAIN) && |(peer_lock_word & good_lanes_q);
-    end
-  end
-
-  // Receive lane map
-  always_comb begin
-    for (int lane = 0; lane < URA_NUM_LANES; lane++) begin
-      rx_lane_physical[lane] = reversed_q ? LastLane - ura_lan_index_t'(lane) :
-          ura_lan_index_t'(lane);
+      peer_locked_q <= locking && |(peer_lock_word & good_lanes_q);
     end
   end
 
@@ -222,15 +313,15 @@ module ura_lan_rx
     assign head_marker_tag[lane] = (word.tag == URA_LAN_TAG_MARKER);
   end
 
-  assign all_hold  = &(head_hold | ~good_lanes_q);
-  assign all_valid = &(head_valid | ~good_lanes_q);
-  assign overfill  = |(head_overfill & good_lanes_q);
+  assign all_hold  = &(head_hold | ~read_lanes);
+  assign all_valid = &(head_valid | ~read_lanes);
+  assign overfill  = |(head_overfill & read_lanes);
   assign read_fire = (aligned_q || (aligning && seek_q && all_hold)) && all_valid;
 
   always_comb begin
     fifo_pop = '0;
     if (read_fire) begin
-      fifo_pop = good_lanes_q;
+      fifo_pop = read_lanes;
     end else if (aligning && (!seek_q || overfill)) begin
       fifo_pop = head_valid;
     end else if (aligning) begin
@@ -243,7 +334,7 @@ module ura_lan_rx
       seek_q <= 1'b0;
       target_q <= '0;
       aligned_q <= 1'b0;
-    end else if (ctl_rx_state == URA_LINK_DOWN || ctl_rx_state == URA_LINK_TRAIN) begin
+    end else if (ctl_rx_state == URA_LINK_DOWN || locking) begin
       seek_q <= 1'b0;
       target_q <= '0;
       aligned_q <= 1'b0;
@@ -263,28 +354,47 @@ module ura_lan_rx
   end
 
   // Beat framing from the first marker
-  assign all_marker_tag = &(head_marker_tag | ~good_lanes_q);
+  assign all_marker_tag = &(head_marker_tag | ~read_lanes);
   assign beat_index_next = (beat_index_q >= csr_rx_marker_interval) ? '0 : beat_index_q + 1'b1;
   assign beat_marker = framing_q ? (beat_index_q == '0) : all_marker_tag;
   assign beat_flit = framing_q && (beat_index_q != '0);
+  assign sub_last = (sub_q == ura_lan_last_sub(width_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       framing_q <= 1'b0;
       beat_index_q <= '0;
+      sub_q <= '0;
     end else if (!ctl_rx_framing_enable) begin
       framing_q <= 1'b0;
       beat_index_q <= '0;
+      sub_q <= '0;
     end else if (read_fire && (framing_q || all_marker_tag)) begin
       framing_q <= 1'b1;
       beat_index_q <= beat_index_next;
+      if (beat_flit) begin
+        sub_q <= sub_last ? '0 : sub_q + 1'b1;
+      end
     end
   end
 
-  // Destripe and aligned beat register
+  // Destripe. Flit word j comes from logical lane j mod W in beat j div W.
   always_comb begin
-    for (int lane = 0; lane < URA_NUM_LANES; lane++) begin
-      destripe_words[lane] = head_word[rx_lane_physical[lane]];
+    for (int word = 0; word < URA_NUM_LANES; word++) begin
+      case (width_q)
+        URA_WIDTH_8: begin
+          word_lane[word]  = rx_lane_physical[word%8];
+          word_write[word] = (2'(word / 8) == sub_q);
+        end
+        URA_WIDTH_4: begin
+          word_lane[word]  = rx_lane_physical[word%4];
+          word_write[word] = (2'(word / 4) == sub_q);
+        end
+        default: begin
+          word_lane[word]  = rx_lane_physical[word];
+          word_write[word] = 1'b1;
+        end
+      endcase
     end
   end
 
@@ -292,98 +402,107 @@ module ura_lan_rx
     if (!rst_n) begin
       beat_valid_q  <= 1'b0;
       beat_marker_q <= 1'b0;
+      beat_flit_q   <= 1'b0;
       flit_valid_q  <= 1'b0;
     end else begin
       beat_valid_q  <= read_fire;
       beat_marker_q <= read_fire && ctl_rx_framing_enable && beat_marker;
-      flit_valid_q  <= read_fire && ctl_rx_framing_enable && beat_flit;
+      beat_flit_q   <= read_fire && ctl_rx_framing_enable && beat_flit;
+      flit_valid_q  <= read_fire && ctl_rx_framing_enable && beat_flit && sub_last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_fire) begin
       beat_q <= head_word;
-      flit_words_q <= destripe_words;
+    end
+    for (int word = 0; word < URA_NUM_LANES; word++) begin
+      if (read_fire && word_write[word]) begin
+        flit_words_q[word] <= head_word[word_lane[word]];
+      end
     end
   end
 
   assign lan_itg_valid_r2 = flit_valid_q;
   assign lan_itg_flit_r2 = flit_words_q;
 
-  // Peer progress and CONFIG record
+  // Peer progress and CONFIG record parts from logical lane 0
   assign first_word = flit_words_q[0];
+  assign cfg_word = flit_words_q[0];
+  assign cfg_word_ok = (cfg_word.tag == URA_LAN_TAG_CONFIG) && ura_lan_crc_ok(flit_words_q[0]);
   assign rx_ctl_peer_aligned = beat_valid_q && ura_lan_crc_ok(
       flit_words_q[0]
   ) && (((first_word.tag == URA_LAN_TAG_DESKEW) && first_word.flag) ||
-        (first_word.tag == URA_LAN_TAG_CONFIG));
+        (cfg_word.tag == URA_LAN_TAG_CONFIG));
 
-  assign cfg_words = flit_words_q;
-  always_comb begin
-    for (int lane = 0; lane < URA_NUM_LANES; lane++) begin
-      cfg_word_ok[lane] = (cfg_words[lane].tag == URA_LAN_TAG_CONFIG) &&
-          ura_lan_crc_ok(flit_words_q[lane]);
-      rx_ctl_cfg_rec[lane*URA_LAN_CFG_LANE_BITS+:URA_LAN_CFG_LANE_BITS] = cfg_words[lane].data;
-    end
-  end
-  assign rx_ctl_cfg_valid = beat_valid_q && !beat_marker_q && !flit_valid_q && (&cfg_word_ok);
-
-  // Marker check
-  assign marker_words = beat_q;
-  always_comb begin
-    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
-      marker_found[lane] = (marker_words[lane].tag == URA_LAN_TAG_MARKER) &&
-          (marker_words[lane].lane == (reversed_q ? ura_lan_mirror(ura_lan_index_t'(lane)) :
-          ura_lan_index_t'(lane))) && (marker_words[lane].reserved == '0) &&
-          (marker_words[lane].count == marker_count_q);
-      marker_ok[lane] = marker_found[lane] && (marker_words[lane].check == check_q[lane]);
-    end
-  end
+  assign cfg_accept = beat_valid_q && !beat_marker_q && !beat_flit_q && cfg_word_ok &&
+      ((cfg_word.part == '0) || (cfg_run_q && (cfg_word.part == cfg_expect_q)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_q <= '0;
-      marker_count_q <= '0;
-      marker_err_q <= '0;
-      marker_missing_q <= '0;
+      cfg_run_q <= 1'b0;
+      cfg_expect_q <= '0;
+      cfg_valid_q <= 1'b0;
     end else begin
-      marker_err_q <= '0;
-      marker_missing_q <= '0;
-      if (!framing_q) begin
-        check_q <= '0;
-        marker_count_q <= '0;
-      end else if (beat_marker_q) begin
-        check_q <= '0;
-        marker_count_q <= marker_count_q + 1'b1;
-        marker_err_q <= good_lanes_q & ~marker_ok;
-        marker_missing_q <= good_lanes_q & ~marker_found;
-      end else if (flit_valid_q) begin
-        for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
-          check_q[lane] <= check_q[lane] ^ ura_lan_byte_xor(beat_q[lane]);
-        end
+      cfg_valid_q <= cfg_accept && (cfg_word.part == '1);
+      if (beat_valid_q) begin
+        cfg_run_q <= cfg_accept && (cfg_word.part != '1);
+        cfg_expect_q <= cfg_word.part + 1'b1;
       end
     end
   end
 
-  // Only a missing marker counts toward losing the link. A check byte
-  // mismatch is what a single bit error gives, and at the specified error rate
-  // three of those in one marker period are common.
-  always_comb begin
-    marker_missing_lanes = '0;
-    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
-      marker_missing_lanes = marker_missing_lanes + URA_LAN_INDEX_BITS'(marker_missing_q[lane]);
+  always_ff @(posedge clk) begin
+    if (cfg_accept) begin
+      cfg_parts_q[cfg_word.part] <= cfg_word.data;
     end
   end
+
+  assign rx_ctl_cfg_valid = cfg_valid_q;
+  assign rx_ctl_cfg_rec   = cfg_parts_q;
+
+  // Lane health. A lane whose deskew FIFO runs dry while another lane
+  // overfills has lost lock.
+  always_comb begin
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      starving[lane] = aligned_q && read_lanes[lane] && !head_valid[lane] && overfill;
+    end
+  end
+
+  ura_lan_health u_health (
+      .clk(clk),
+      .rst_n(rst_n),
+      .health_clear(ctl_rx_state == URA_LINK_DOWN),
+      .health_relock(lock_clear),
+      .framing(framing_q),
+      .beat_marker(beat_marker_q),
+      .beat_flit(beat_flit_q),
+      .beat_words(beat_q),
+      .reversed(reversed_q),
+      .read_lanes(read_lanes),
+      .starving(starving),
+      .csr_marker_err_limit(csr_rx_marker_err_limit),
+      .health_failed(failed),
+      .health_lost_lock(lost_lock),
+      .health_peer_recovery(peer_recovery),
+      .health_link_lost(link_lost),
+      .health_marker_err(rx_csr_marker_err)
+  );
 
   // Outputs
   assign rx_ctl_locked = locked_q;
   assign rx_ctl_peer_locked = peer_locked_q;
+  assign rx_ctl_too_few = too_few_q;
   assign rx_ctl_aligned = aligned_q;
   assign rx_ctl_framing = framing_q;
-  assign rx_ctl_link_lost = (marker_missing_lanes >= URA_LAN_INDEX_BITS'(URA_LAN_LOST_LANES));
-  assign rx_ctl_good_lanes = good_lanes_q;
+  assign rx_ctl_link_lost = link_lost;
+  assign rx_ctl_lane_failed = |(failed & rx_in_use) || lost_lock;
+  assign rx_ctl_peer_recovery = peer_recovery;
+  assign rx_ctl_use_lanes = use_lanes_q;
+  assign rx_ctl_width = width_q;
+  assign rx_ctl_good_lanes = read_lanes;
   assign rx_ctl_locked_lanes = locked_straight | locked_reversed;
   assign rx_ctl_reversed = reversed_q;
-  assign rx_csr_marker_err = marker_err_q;
   assign rx_marker_beat_r2 = beat_marker_q && beat_valid_q;
   assign rx_beat_index_r1 = beat_index_q;
 

@@ -2,9 +2,10 @@
 //
 // We pick each beat of the PHY output register from the link state and load it
 // only on phy_tx_ready. In ACTIVE the first beat is a marker, then come
-// marker_interval flit beats and another marker, and so on. The flit register
-// is refilled from retry whenever it is empty or hands its flit to the output
-// register in the same cycle, so an idle link never waits for retry.
+// marker_interval flit beats and another marker, and so on. At 8 or 4 lanes a
+// flit takes two or four beats, and the flit register is refilled from retry
+// whenever it is empty or sends its last beat in the same cycle, so an idle
+// link never waits for retry.
 module ura_lan_tx
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -23,19 +24,26 @@ module ura_lan_tx
     input logic rx_tx_locked,
     input logic rx_tx_aligned,
     input ura_lan_cfg_rec_t ctl_tx_cfg_rec,
+    input ura_lan_mask_t ctl_tx_use_lanes,
+    input ura_width_e ctl_tx_width,
     input logic [URA_LAN_INTERVAL_BITS-1:0] csr_tx_marker_interval,
 
     output logic tx_flit_valid_t4,
     output logic tx_marker_load,
-    output logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index
+    output logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index,
+    output ura_lan_mask_t tx_lanes_in_use
 );
 
   ura_flit_t flit_q;
   logic flit_valid_q;
   logic active;
-  logic flit_load;
+  logic flit_beat;
+  logic flit_done;
   logic flit_take;
   logic marker_due;
+  logic sub_last;
+  logic [URA_LAN_SUB_BITS-1:0] sub_q;
+  ura_width_e width_q;
   ura_lan_word_t [URA_NUM_LANES-1:0] flit_words;
 
   ura_lan_word_t [URA_NUM_PHY_LANES-1:0] out_q;
@@ -44,14 +52,45 @@ module ura_lan_tx
   ura_lan_count_t marker_count_q;
   logic [URA_LAN_INTERVAL_BITS-1:0] beat_index_q;
   ura_lan_check_t [URA_NUM_PHY_LANES-1:0] check_q;
-  ura_lan_index_t tx_lane_logical[URA_NUM_PHY_LANES];
+  logic [URA_LAN_PART_BITS-1:0] part_q;
+  ura_lan_cfg_rec_t cfg_snap_q;
+  logic [URA_LAN_CFG_PART_BITS-1:0] cfg_part_data;
+  ura_lan_word_t cfg_word;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the physical lane of each logical lane is not needed here
+  ura_lan_index_t map_physical[URA_NUM_LANES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [URA_NUM_PHY_LANES-1:0][3:0] map_logical;
+  ura_lan_mask_t map_in_use;
 
   assign active = (ctl_tx_state == URA_LINK_ACTIVE);
   assign marker_due = (beat_index_q == '0);
 
+  // Transmit lane map, loaded from the peer record until ACTIVE
+  ura_lan_map u_map (
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_load(!active),
+      .map_use_lanes(ctl_tx_use_lanes),
+      .map_width(ctl_tx_width),
+      .map_physical(map_physical),
+      .map_logical(map_logical),
+      .map_in_use(map_in_use)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_q <= URA_WIDTH_16;
+    end else if (!active) begin
+      width_q <= ctl_tx_width;
+    end
+  end
+
   // Flit register
-  assign flit_load = phy_tx_ready && active && !marker_due;
-  assign lan_rty_ready_t3 = active && (!flit_valid_q || flit_load);
+  assign flit_beat = phy_tx_ready && active && !marker_due;
+  assign sub_last = (sub_q == ura_lan_last_sub(width_q));
+  assign flit_done = flit_beat && sub_last;
+  assign lan_rty_ready_t3 = active && (!flit_valid_q || flit_done);
   assign flit_take = lan_rty_ready_t3 && rty_lan_valid_t3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,45 +109,75 @@ module ura_lan_tx
     end
   end
 
-  // Transmit lane map. Logical lane 16 and up means a spare with no flit data.
-  always_comb begin
-    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
-      tx_lane_logical[lane] = ura_lan_index_t'(lane);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_q <= '0;
+    end else if (!active) begin
+      sub_q <= '0;
+    end else if (flit_beat) begin
+      sub_q <= sub_last ? '0 : sub_q + 1'b1;
     end
   end
 
-  // Striping at 16 lanes, word j on logical lane j
   assign flit_words = flit_q;
+
+  // CONFIG parts. Every lane carries the same word, because the peer learns
+  // our lane map only from this record. Parts 1 to 7 come from a copy taken
+  // with part 0, so the peer always assembles one consistent record.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_q <= '0;
+    end else if (ctl_tx_state != URA_LINK_CONFIG) begin
+      part_q <= '0;
+    end else if (phy_tx_ready) begin
+      part_q <= part_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phy_tx_ready && (part_q == '0)) begin
+      cfg_snap_q <= ctl_tx_cfg_rec;
+    end
+  end
+
+  always_comb begin
+    if (part_q == '0) begin
+      cfg_part_data = ctl_tx_cfg_rec[URA_LAN_CFG_PART_BITS-1:0];
+    end else begin
+      cfg_part_data = cfg_snap_q[part_q*URA_LAN_CFG_PART_BITS+:URA_LAN_CFG_PART_BITS];
+    end
+  end
+
+  assign cfg_word = ura_lan_cfg_word(part_q, cfg_part_data);
 
   // Next beat
   always_comb begin
     for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
       out_next[lane] = '0;
       case (ctl_tx_state)
-        URA_LINK_TRAIN: begin
-          out_next[lane] = ura_lan_ctl_word(URA_LAN_TAG_TRAIN, ura_lan_index_t'(lane), rx_tx_locked,
-                                            beat_count_q);
+        URA_LINK_TRAIN, URA_LINK_RECOVERY: begin
+          out_next[lane] = ura_lan_ctl_word(
+            URA_LAN_TAG_TRAIN,
+            ura_lan_index_t'(lane),
+            rx_tx_locked,
+            ctl_tx_cfg_rec.fresh,
+            beat_count_q
+          );
         end
         URA_LINK_DESKEW: begin
           out_next[lane] = ura_lan_ctl_word(URA_LAN_TAG_DESKEW, ura_lan_index_t'(lane),
-                                            rx_tx_aligned, beat_count_q);
+                                            rx_tx_aligned, 1'b0, beat_count_q);
         end
         URA_LINK_CONFIG: begin
-          if (tx_lane_logical[lane] < ura_lan_index_t'(URA_NUM_LANES)) begin
-            out_next[lane] = ura_lan_cfg_word(
-                ctl_tx_cfg_rec[tx_lane_logical[lane]*URA_LAN_CFG_LANE_BITS+:URA_LAN_CFG_LANE_BITS]);
-          end else begin
-            out_next[lane] = ura_lan_cfg_word('0);
-          end
+          out_next[lane] = cfg_word;
         end
         URA_LINK_ACTIVE: begin
           if (marker_due) begin
             out_next[lane] = {
               URA_LAN_TAG_MARKER, ura_lan_index_t'(lane), 3'b000, marker_count_q, check_q[lane]
             };
-          end else if (flit_valid_q && (tx_lane_logical[lane] < ura_lan_index_t'(URA_NUM_LANES)))
-          begin
-            out_next[lane] = flit_words[tx_lane_logical[lane][3:0]];
+          end else if (flit_valid_q && map_in_use[lane]) begin
+            out_next[lane] = flit_words[ura_lan_word_index(width_q, map_logical[lane], sub_q)];
           end
         end
         default: begin
@@ -155,5 +224,6 @@ module ura_lan_tx
   assign tx_flit_valid_t4 = flit_valid_q;
   assign tx_marker_load = phy_tx_ready && active && marker_due;
   assign tx_beat_index = beat_index_q;
+  assign tx_lanes_in_use = map_in_use;
 
 endmodule

@@ -1,5 +1,5 @@
 `timescale 1ns / 1ps
-// Two lanes units back to back through a skewing, reversing channel
+// Two lanes units back to back through a skewing, reversing and faulty channel
 module tb_lan;
   import ura_pkg::*;
 
@@ -10,7 +10,11 @@ module tb_lan;
   localparam int unsigned MAX_SKEW = 3;
   localparam int unsigned PIPE_DEPTH = BASE_DELAY + MAX_SKEW + 1;
   localparam int unsigned LINK_UP_LIMIT = 20000;
+  localparam int unsigned RECOVERY_LIMIT = 60000;
   localparam logic [17:0] ALL_LANES = '1;
+  localparam logic [17:0] DATA_MASK = 18'h0FFFF;
+  // One word in 3125 with a single bad bit is a bit error rate of 1e-5
+  localparam int unsigned BER_WORD_ODDS = 3125;
 
   typedef logic [LANES-1:0][URA_LANE_BITS-1:0] lane_words_t;
 
@@ -51,8 +55,30 @@ module tb_lan;
   logic [LANES-1:0] corrupt[SIDES];
   ura_flit_t flip_mask[SIDES];
 
+  // Lane faults per direction, by transmit physical lane
+  logic [LANES-1:0] stuck[SIDES];
+  logic [LANES-1:0] silent[SIDES];
+  logic [URA_LANE_BITS-1:0] stuck_word[SIDES][LANES];
+  logic [LANES-1:0] noisy[SIDES];
+  int unsigned noise_odds[SIDES];
+  logic [LANES-1:0] faulted[SIDES];
+
+  // Retry models: flit n of a side is hist[side][n], and a receiver accepts
+  // only the flit its own E points at, so every flit arrives in order once.
+  ura_flit_t hist[SIDES][$];
+  int unsigned next_send[SIDES];
+  int unsigned rx_abs[SIDES];
+  logic [7:0] e_offset[SIDES];
+  logic lenient;
+  logic noisy_data;
+  int unsigned flit_mode;
+  int unsigned dropped[SIDES];
+  int unsigned noisy_flits[SIDES];
+  logic restart_seen[SIDES];
+  int unsigned restarts;
+  int unsigned narrow_beats[3];
+
   // Scoreboard
-  ura_flit_t sent_q[SIDES][$];
   ura_flit_t mon_q[SIDES][$];
   longint unsigned take_cycle_q[SIDES][$];
   longint unsigned phy_cycle_q[SIDES][$];
@@ -69,6 +95,7 @@ module tb_lan;
   int unsigned rty_pulses[SIDES];
   int unsigned vc_pulses[SIDES];
   int unsigned marker_errors[SIDES];
+  int unsigned recovery_count[SIDES];
   int unsigned seed;
 
   // PHY monitor state per transmitting side
@@ -81,11 +108,26 @@ module tb_lan;
   logic mon_last_marker[SIDES];
   logic [9:0] mon_interval;
   ura_fec_e mon_fec[SIDES];
+  int unsigned mon_fresh[SIDES];
+  logic [15:0] mon_parts[SIDES][8];
+  int unsigned mon_next_part[SIDES];
+  logic [127:0] mon_rec[SIDES];
+  int unsigned mon_records[SIDES];
+  int unsigned mon_sub[SIDES];
+  int unsigned mon_width[SIDES];
+  int unsigned mon_lane_logical[SIDES][LANES];
+
+  // Expected lane use per receiving side
+  logic [1:0] spare_enable[SIDES];
 
   localparam int unsigned MON_IDLE = 0;
   localparam int unsigned MON_CONTROL = 1;
   localparam int unsigned MON_ACTIVE = 2;
   localparam int unsigned MON_FLUSH = 3;
+  localparam int unsigned MON_RECOVER = 4;
+  localparam int unsigned FRESH_CLEAR = 0;
+  localparam int unsigned FRESH_SET = 1;
+  localparam int unsigned FRESH_ANY = 2;
 
   for (genvar side = 0; side < SIDES; side++) begin : g_side
     ura_lan u_lan (
@@ -134,15 +176,24 @@ module tb_lan;
     return rem[7:0];
   endfunction
 
+  string step_name = "reset";
+
   task automatic fail(string reason);
-    $display("FAIL lan %s", reason);
+    $display("FAIL lan %s (%s, cycle %0d)", reason, step_name, cycle);
     $fatal(1, reason);
   endtask
+
+  // Training word of a lane as the reference format gives it
+  function automatic logic [31:0] training_word(int unsigned lane, logic locked, logic [7:0] count);
+    logic [23:0] body;
+    body = {8'hB5, 5'(lane), locked, 2'b00, count};
+    return {body, ref_crc8(body)};
+  endfunction
 
   function automatic ura_flit_t random_flit();
     ura_flit_t   flit;
     int unsigned kind;
-    kind = $urandom_range(7);
+    kind = (flit_mode == 1) ? 8 : $urandom_range(7);
     for (int word = 0; word < URA_FLIT_WORDS; word++) begin
       case (kind)
         // Payload that looks like markers, training and CONFIG words
@@ -152,18 +203,35 @@ module tb_lan;
           flit[32*word+:32] = {8'hC3, 16'($urandom), 8'h00};
           flit[32*word+:8]  = ref_crc8(flit[32*word+8+:24]);
         end
+        // Valid training words for the lane each word travels on at 16 lanes
+        8: flit[32*word+:32] = training_word(word, 1'($urandom), 8'($urandom));
         default: flit[32*word+:32] = $urandom;
       endcase
     end
     return flit;
   endfunction
 
-  // Channel with per-lane skew and optional reversal
+  function automatic ura_flit_t flit_at(int side, int unsigned index);
+    while (hist[side].size() <= index) hist[side].push_back(random_flit());
+    return hist[side][index];
+  endfunction
+
+  function automatic logic [31:0] channel_word(int dir, int lane);
+    logic [31:0] word;
+    word = tx_data[dir][lane] ^ 32'(corrupt[dir][lane] && tx_ready[dir]);
+    if (stuck[dir][lane]) word = stuck_word[dir][lane];
+    if (noisy[dir][lane] && tx_ready[dir] && ($urandom % noise_odds[dir]) == 0) begin
+      word[$urandom%32] ^= 1'b1;
+    end
+    return word;
+  endfunction
+
+  // Channel with per-lane skew, optional reversal and lane faults
   always @(posedge clk) begin
     for (int dir = 0; dir < SIDES; dir++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        pipe_data[dir][lane][0]  <= tx_data[dir][lane] ^ 32'(corrupt[dir][lane] && tx_ready[dir]);
-        pipe_valid[dir][lane][0] <= tx_ready[dir] && rst_n;
+        pipe_data[dir][lane][0]  <= channel_word(dir, lane);
+        pipe_valid[dir][lane][0] <= tx_ready[dir] && rst_n && !silent[dir][lane];
         for (int stage = 1; stage < PIPE_DEPTH; stage++) begin
           pipe_data[dir][lane][stage]  <= pipe_data[dir][lane][stage-1];
           pipe_valid[dir][lane][stage] <= pipe_valid[dir][lane][stage-1];
@@ -183,71 +251,64 @@ module tb_lan;
     end
   end
 
-  // PHY ready strobes and retry models
+  // A received flit is accepted when it is the one the receiver's E points at.
+  // Anything else fails, unless a recovery may have cut flits short, in which
+  // case it is dropped and comes again in the replay.
+  task automatic receive_flit(int side);
+    int src;
+    ura_flit_t expected;
+    ura_flit_t diff;
+    src = 1 - side;
+    expected = flit_at(src, rx_abs[side]);
+    diff = itg_flit[side] ^ expected;
+    if (diff != '0) begin
+      if (flip_mask[src] != '0 && diff == flip_mask[src]) begin
+        flip_mask[src] = '0;
+      end else if (noisy_data && $countones(diff) <= 8) begin
+        noisy_flits[side]++;
+      end else if (lenient) begin
+        dropped[side]++;
+        return;
+      end else begin
+        fail($sformatf("side %0d flit %0d differs from the sent flit", side, rx_abs[side]));
+      end
+    end
+    // At full rate a flit leaves r2 two cycles after its last lane word arrives
+    if (rate == 1 && !lenient && phy_cycle_q[src].size() != 0) begin
+      longint unsigned delay;
+      int unsigned skew_max;
+      skew_max = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (skew[src][lane] > skew_max) skew_max = skew[src][lane];
+      end
+      delay = cycle - phy_cycle_q[src][0];
+      if (delay != 3 + BASE_DELAY + skew_max) begin
+        fail($sformatf("side %0d flit took %0d cycles from the far PHY", side, delay));
+      end
+      checks++;
+    end
+    if (phy_cycle_q[src].size() != 0) void'(phy_cycle_q[src].pop_front());
+    rx_abs[side]++;
+    received[side]++;
+    checks++;
+  endtask
+
+  // PHY ready strobes, retry models, receive scoreboard and event counts
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int side = 0; side < SIDES; side++) begin
       tx_ready[side] <= ((cycle + 1 + ready_phase[side]) % rate) == 0;
-      if (rst_n && lan_ready[side] && rty_valid[side]) begin
-        sent_q[side].push_back(tx_flit[side]);
-        mon_q[side].push_back(tx_flit[side]);
-        take_cycle_q[side].push_back(cycle);
-        tx_flit[side] <= random_flit();
-      end
     end
-  end
-
-  // Receive scoreboard and event counts
-  always @(posedge clk) begin
     if (rst_n) begin
       for (int side = 0; side < SIDES; side++) begin
-        if (itg_valid[side] && traffic_check) begin
-          if (sent_q[1-side].size() == 0) begin
-            fail($sformatf("side %0d received a flit that was never sent", side));
-          end
-          if (itg_flit[side] != sent_q[1-side][0] && flip_mask[1-side] != '0 &&
-              (itg_flit[side] ^ sent_q[1-side][0]) == flip_mask[1-side]) begin
-            flip_mask[1-side] = '0;
-          end else if (itg_flit[side] != sent_q[1-side][0]) begin
-            fail($sformatf("side %0d flit %0d differs from the sent flit", side, received[side]));
-          end
-          // At full rate a flit leaves r2 two cycles after its last lane word arrives
-          if (rate == 1 && phy_cycle_q[1-side].size() != 0) begin
-            longint unsigned delay;
-            int unsigned skew_max;
-            skew_max = 0;
-            for (int lane = 0; lane < LANES; lane++) begin
-              if (skew[1-side][lane] > skew_max) skew_max = skew[1-side][lane];
-            end
-            delay = cycle - phy_cycle_q[1-side][0];
-            if (delay != 3 + BASE_DELAY + skew_max) begin
-              fail($sformatf("side %0d flit took %0d cycles from the far PHY", side, delay));
-            end
-            checks++;
-          end
-          void'(phy_cycle_q[1-side].pop_front());
-          void'(sent_q[1-side].pop_front());
-          received[side]++;
-          checks++;
-        end
+        if (itg_valid[side] && traffic_check) receive_flit(side);
         if (evt[side].trained) trained_count[side]++;
         if (evt[side].down) down_count[side]++;
         if (evt[side].train_timeout) timeout_count[side]++;
-        if (rty_peer_valid[side]) begin
-          rty_pulses[side]++;
-          if (peer_expected[side] != rx_expected[1-side]) begin
-            fail($sformatf(
-                 "side %0d peer E %0h, expected %0h", side, peer_expected[side], rx_expected[1-side]
-                 ));
-          end
-          checks++;
-        end
-        if (vc_peer_valid[side]) begin
-          vc_pulses[side]++;
-          if (peer_depth[side] != own_depth[1-side]) begin
-            fail($sformatf("side %0d peer depths differ", side));
-          end
-          checks++;
+        if (evt[side].recovery) recovery_count[side]++;
+        if (link_down[side] && status[side].state == URA_LINK_CONFIG) begin
+          restart_seen[side] = 1'b1;
+          restarts++;
         end
         if (evt[side].marker_err != '0) begin
           marker_errors[side]++;
@@ -257,6 +318,46 @@ module tb_lan;
           end
         end
       end
+      for (int side = 0; side < SIDES; side++) begin
+        int unsigned send_before;
+        send_before = next_send[side];
+        if (lan_ready[side] && rty_valid[side]) begin
+          mon_q[side].push_back(tx_flit[side]);
+          take_cycle_q[side].push_back(cycle);
+          next_send[side]++;
+        end
+        if (rty_peer_valid[side]) begin
+          rty_pulses[side]++;
+          if (!(restart_seen[0] || restart_seen[1]) && peer_expected[side] != rx_expected[1-side])
+          begin
+            fail($sformatf(
+                 "side %0d peer E %0h, expected %0h", side, peer_expected[side], rx_expected[1-side]
+                 ));
+          end
+          // Replay from the peer's E. The flit taken in this cycle still
+          // comes from the old pointer, as in the retry unit.
+          if (rx_abs[1-side] != send_before) next_send[side] = rx_abs[1-side];
+          checks++;
+        end
+        if (vc_peer_valid[side]) begin
+          vc_pulses[side]++;
+          if (peer_depth[side] != own_depth[1-side]) begin
+            fail($sformatf("side %0d peer depths differ", side));
+          end
+          checks++;
+        end
+        // DOWN clears the retry state of a side
+        if (link_down[side]) begin
+          hist[side].delete();
+          next_send[side] = 0;
+          rx_abs[side] = 0;
+          phy_cycle_q[side].delete();
+        end
+      end
+      for (int side = 0; side < SIDES; side++) begin
+        tx_flit[side] <= flit_at(side, next_send[side]);
+        rx_expected[side] <= 8'(rx_abs[side]) + e_offset[side];
+      end
     end
   end
 
@@ -264,8 +365,14 @@ module tb_lan;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int side = 0; side < SIDES; side++) begin
-        if (link_down[side] && mon_phase[side] != MON_IDLE) begin
+        if (status[side].state == URA_LINK_DOWN && mon_phase[side] != MON_IDLE) begin
           mon_phase[side] = MON_FLUSH;
+          mon_count_valid[side] = 1'b0;
+          mon_q[side].delete();
+          take_cycle_q[side].delete();
+        end
+        if (status[side].state == URA_LINK_RECOVERY && mon_phase[side] == MON_ACTIVE) begin
+          mon_phase[side] = MON_RECOVER;
           mon_count_valid[side] = 1'b0;
           mon_q[side].delete();
           take_cycle_q[side].delete();
@@ -277,21 +384,85 @@ module tb_lan;
     end
   end
 
+  // Lane map of one direction from the lane-use mask its receiver sent
+  task automatic monitor_map(int side);
+    logic [127:0] record;
+    int unsigned rank;
+    record = mon_rec[1-side];
+    case (record[12:11])
+      2'd1: mon_width[side] = 8;
+      2'd2: mon_width[side] = 4;
+      default: mon_width[side] = 16;
+    endcase
+    rank = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      mon_lane_logical[side][lane] = LANES;
+      if (record[16+lane] && rank < mon_width[side]) begin
+        mon_lane_logical[side][lane] = rank;
+        rank++;
+      end
+    end
+    if (rank != mon_width[side]) fail($sformatf("side %0d lane-use mask too small", side));
+  endtask
+
+  // Receive lanes the receiving side may offer, in transmit lane numbers
+  function automatic logic [LANES-1:0] expected_use(int rx_side);
+    return ~faulted[1-rx_side] & {spare_enable[rx_side], 16'hFFFF};
+  endfunction
+
+  function automatic int unsigned expected_width(int rx_side);
+    int unsigned count;
+    int unsigned width;
+    count = $countones(expected_use(rx_side));
+    width = (count >= 16) ? 16 : (count >= 8) ? 8 : 4;
+    if (cfg[rx_side].width_cap == URA_WIDTH_8 && width > 8) width = 8;
+    if (cfg[rx_side].width_cap == URA_WIDTH_4) width = 4;
+    return width;
+  endfunction
+
+  task automatic check_record(int side);
+    logic [127:0] record;
+    int unsigned width;
+    record = mon_rec[side];
+    width  = (record[12:11] == 2'd1) ? 8 : (record[12:11] == 2'd2) ? 4 : 16;
+    if (!restart_seen[side] && record[7:0] != rx_expected[side]) fail("CONFIG E differs");
+    if (record[8] != mon_fec[side]) fail("CONFIG FEC mode differs");
+    if (mon_fresh[side] == FRESH_SET && !record[9]) fail("CONFIG fresh start flag missing");
+    if (mon_fresh[side] == FRESH_CLEAR && record[9]) fail("CONFIG fresh start flag set");
+    if (record[33:16] != expected_use(side)) begin
+      fail($sformatf(
+           "side %0d CONFIG lane-use mask %h, expected %h", side, record[33:16], expected_use(side)
+           ));
+    end
+    if (width != expected_width(side)) begin
+      fail($sformatf("side %0d CONFIG width %0d, expected %0d", side, width, expected_width(side)));
+    end
+    if (record[103:48] != own_depth[side]) fail("CONFIG depths differ");
+    checks++;
+  endtask
+
   task automatic monitor_beat(int side);
     lane_words_t words;
     logic [7:0] tag;
     logic all_marker;
+    logic all_training;
     words = tx_data[side];
     tag = words[0][31:24];
     all_marker = 1'b1;
+    all_training = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       if (words[lane][31:24] != 8'h4D) all_marker = 1'b0;
+      if (words[lane][31:24] != 8'hB5) all_training = 1'b0;
     end
 
-    // The output register may still hold one beat from before DOWN
-    if (mon_phase[side] == MON_FLUSH) begin
-      if (words == '0) mon_phase[side] = MON_IDLE;
-      return;
+    // The output register may still hold one beat from before DOWN or RECOVERY
+    if (mon_phase[side] == MON_FLUSH || mon_phase[side] == MON_RECOVER) begin
+      if (words == '0) begin
+        mon_phase[side] = MON_IDLE;
+        return;
+      end
+      if (!all_training) return;
+      mon_phase[side] = MON_CONTROL;
     end
 
     if (mon_phase[side] == MON_ACTIVE) begin
@@ -307,8 +478,10 @@ module tb_lan;
     if (mon_phase[side] == MON_CONTROL && all_marker) begin
       mon_phase[side] = MON_ACTIVE;
       mon_index[side] = 0;
+      mon_sub[side] = 0;
       mon_marker_count[side] = '0;
       for (int lane = 0; lane < LANES; lane++) mon_check[side][lane] = '0;
+      monitor_map(side);
       monitor_active(side, words);
       return;
     end
@@ -323,9 +496,12 @@ module tb_lan;
       if (ref_crc8(words[lane][31:8]) != words[lane][7:0]) begin
         fail($sformatf("side %0d lane %0d bad CRC-8 in %h", side, lane, words[lane]));
       end
-      if (tag != 8'hC3 && words[lane][23:19] != 5'(lane)) begin
+      if (tag[7:3] != 5'b11000 && words[lane][23:19] != 5'(lane)) begin
         fail($sformatf("side %0d lane %0d carries lane number %0d", side, lane, words[lane][23:19]
              ));
+      end
+      if (tag[7:3] == 5'b11000 && words[lane] != words[0]) begin
+        fail($sformatf("side %0d CONFIG words differ between lanes", side));
       end
     end
     checks++;
@@ -335,19 +511,20 @@ module tb_lan;
       end
       mon_count[side] = words[0][15:8];
       mon_count_valid[side] = 1'b1;
-    end else if (tag == 8'hC3) begin
-      logic [255:0] record;
+    end else if (tag[7:3] == 5'b11000) begin
+      int unsigned part;
+      part = int'(tag[2:0]);
       mon_count_valid[side] = 1'b0;
-      for (int lane = 0; lane < DATA_LANES; lane++) begin
-        record[16*lane+:16] = words[lane][23:8];
+      if (part != 0 && part != mon_next_part[side]) fail("CONFIG part out of order");
+      mon_parts[side][part] = words[0][23:8];
+      mon_next_part[side]   = (part + 1) % 8;
+      if (part == 7) begin
+        for (int index = 0; index < 8; index++) begin
+          mon_rec[side][16*index+:16] = mon_parts[side][index];
+        end
+        mon_records[side]++;
+        check_record(side);
       end
-      if (words[16][23:8] != '0 || words[17][23:8] != '0) fail("spare CONFIG words not empty");
-      if (record[7:0] != rx_expected[side]) fail("CONFIG E differs");
-      if (record[8] != mon_fec[side]) fail("CONFIG FEC mode differs");
-      if (!record[9]) fail("CONFIG fresh start flag missing");
-      if (record[33:16] != ALL_LANES) fail("CONFIG good-lane mask differs");
-      if (record[103:48] != own_depth[side]) fail("CONFIG depths differ");
-      checks++;
     end else begin
       fail($sformatf("side %0d sent unknown tag %h", side, tag));
     end
@@ -355,6 +532,7 @@ module tb_lan;
 
   task automatic monitor_active(int side, lane_words_t words);
     if (mon_index[side] == 0) begin
+      if (mon_sub[side] != 0) fail($sformatf("side %0d marker inside a flit", side));
       for (int lane = 0; lane < LANES; lane++) begin
         if (words[lane] != {8'h4D, 5'(lane), 3'b000, mon_marker_count[side], mon_check[side][lane]})
         begin
@@ -373,32 +551,44 @@ module tb_lan;
       mon_last_marker[side] = 1'b1;
       checks++;
     end else begin
+      int unsigned width;
+      width = mon_width[side];
       if (mon_q[side].size() == 0) fail($sformatf("side %0d flit beat with no flit taken", side));
-      for (int lane = 0; lane < DATA_LANES; lane++) begin
-        if (words[lane] != mon_q[side][0][32*lane+:32]) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [31:0] expected;
+        int unsigned logical;
+        logical  = mon_lane_logical[side][lane];
+        expected = (logical < width) ? mon_q[side][0][32*(mon_sub[side]*width+logical)+:32] : '0;
+        if (words[lane] != expected) begin
           fail($sformatf(
-               "side %0d lane %0d flit word %h differs from %h (beat %0d, %0d queued)",
+               "side %0d lane %0d word %h differs from %h (beat %0d.%0d, %0d queued)",
                side,
                lane,
                words[lane],
-               mon_q[side][0][32*lane+:32],
+               expected,
                mon_index[side],
+               mon_sub[side],
                mon_q[side].size()
                ));
         end
       end
-      if (words[16] != '0 || words[17] != '0) fail("spare lanes not zero at a flit beat");
-      if (rate == 1) begin
+      if (rate == 1 && width == 16) begin
         longint unsigned delay;
         delay = cycle - take_cycle_q[side][0];
         if (!(delay == 2 || (delay == 3 && mon_last_marker[side]))) begin
           fail($sformatf("side %0d flit took %0d cycles to the PHY", side, delay));
         end
       end
-      phy_cycle_q[side].push_back(cycle);
-      void'(mon_q[side].pop_front());
-      void'(take_cycle_q[side].pop_front());
       mon_last_marker[side] = 1'b0;
+      narrow_beats[(width==16)?0 : (width==8)?1 : 2]++;
+      if (mon_sub[side] * width + width == DATA_LANES) begin
+        phy_cycle_q[side].push_back(cycle);
+        void'(mon_q[side].pop_front());
+        void'(take_cycle_q[side].pop_front());
+        mon_sub[side] = 0;
+      end else begin
+        mon_sub[side]++;
+      end
       checks++;
     end
     for (int lane = 0; lane < LANES; lane++) begin
@@ -438,7 +628,15 @@ module tb_lan;
       cfg[side].marker_interval = interval;
       cfg[side].fec_mode = (side == 0) ? fec_a : fec_b;
       mon_fec[side] = cfg[side].fec_mode;
-      rx_expected[side] = 8'($urandom);
+      mon_fresh[side] = FRESH_SET;
+      e_offset[side] = 8'($urandom);
+      rx_expected[side] = e_offset[side];
+      restart_seen[side] = 1'b0;
+      stuck[side] = '0;
+      silent[side] = '0;
+      noisy[side] = '0;
+      faulted[side] = '0;
+      spare_enable[side] = cfg[side].spare_mask;
       for (int chan = 0; chan < URA_NUM_CHAN; chan++) own_depth[side][chan] = 8'($urandom);
     end
   endtask
@@ -494,12 +692,52 @@ module tb_lan;
              "side %0d reversal %0b, channel %0b", side, status[side].rx_reversed, reversed[1-side]
              ));
       end
-      if (status[side].rx_good_lanes != ALL_LANES) fail("good lanes after training");
-      if (status[side].tx_width != URA_WIDTH_16 || status[side].rx_width != URA_WIDTH_16) begin
-        fail("width status");
-      end
       if (fec_mode[side] != cfg[side].fec_mode) fail("FEC mode not latched");
-      checks += 6;
+      checks += 4;
+    end
+    check_lanes();
+  endtask
+
+  function automatic int unsigned width_lanes(ura_width_e width);
+    return (width == URA_WIDTH_8) ? 8 : (width == URA_WIDTH_4) ? 4 : 16;
+  endfunction
+
+  // Lane health and widths against the faults put on the channel
+  task automatic check_lanes();
+    for (int side = 0; side < SIDES; side++) begin
+      logic [LANES-1:0] healthy;
+      for (int lane = 0; lane < LANES; lane++) begin
+        healthy[lane] = !faulted[1-side][reversed[1-side]?LANES-1-lane : lane];
+      end
+      if (status[side].rx_good_lanes != healthy) begin
+        fail($sformatf(
+             "side %0d good lanes %h, expected %h", side, status[side].rx_good_lanes, healthy));
+      end
+      if (width_lanes(status[side].rx_width) != expected_width(side)) begin
+        fail($sformatf(
+             "side %0d receive width %0d, expected %0d",
+             side,
+             width_lanes(
+                 status[side].rx_width
+             ),
+             expected_width(
+                 side
+             )
+             ));
+      end
+      if (width_lanes(status[side].tx_width) != expected_width(1 - side)) begin
+        fail($sformatf(
+             "side %0d transmit width %0d, expected %0d",
+             side,
+             width_lanes(
+                 status[side].tx_width
+             ),
+             expected_width(
+                 1 - side
+             )
+             ));
+      end
+      checks += 3;
     end
   endtask
 
@@ -543,9 +781,13 @@ module tb_lan;
     wait_cycles(PIPE_DEPTH + 4);
     if (down_count[1-side] != down_before + 1) fail("peer down event");
     for (int dir = 0; dir < SIDES; dir++) begin
-      sent_q[dir].delete();
       phy_cycle_q[dir].delete();
+      stuck[dir]   = '0;
+      noisy[dir]   = '0;
+      faulted[dir] = '0;
     end
+    lenient = 1'b0;
+    noisy_data = 1'b0;
     checks += 3;
   endtask
 
@@ -607,6 +849,413 @@ module tb_lan;
     tear_down($urandom_range(1), ($urandom_range(3) == 0));
   endtask
 
+  // Transmit lanes of a direction that its receiver has put in use
+  function automatic logic [LANES-1:0] in_use_lanes(int dir);
+    logic [LANES-1:0] use_lanes;
+    logic [LANES-1:0] lanes;
+    int unsigned count;
+    use_lanes = expected_use(1 - dir);
+    lanes = '0;
+    count = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (use_lanes[lane] && count < expected_width(1 - dir)) begin
+        lanes[lane] = 1'b1;
+        count++;
+      end
+    end
+    return lanes;
+  endfunction
+
+  function automatic int unsigned pick_from(logic [LANES-1:0] lanes);
+    int unsigned lane;
+    do lane = $urandom_range(LANES - 1); while (!lanes[lane]);
+    return lane;
+  endfunction
+
+  // A stuck lane repeats one word, a dead lane delivers zero and a silent
+  // lane delivers nothing at all
+  task automatic break_lane(int dir, int unsigned lane);
+    case ($urandom_range(
+        2
+    ))
+      0: stuck_word[dir][lane] = '0;
+      1: stuck_word[dir][lane] = $urandom | 32'h1;
+      default: silent[dir][lane] = 1'b1;
+    endcase
+    stuck[dir][lane]   = !silent[dir][lane];
+    faulted[dir][lane] = 1'b1;
+  endtask
+
+  task automatic allow_marker_errors(logic allow);
+    for (int side = 0; side < SIDES; side++) marker_err_allowed[side] = allow ? '1 : '0;
+  endtask
+
+  // Both sides go through RECOVERY and come back ACTIVE without going DOWN
+  task automatic await_recovery(int unsigned recovery_before[SIDES],
+                                int unsigned down_before[SIDES]);
+    int unsigned waited;
+    waited = 0;
+    while (!(recovery_count[0] > recovery_before[0] && recovery_count[1] > recovery_before[1] &&
+             link_active[0] && link_active[1]) && waited < RECOVERY_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(link_active[0] && link_active[1])) begin
+      fail($sformatf(
+           "link not ACTIVE %0d cycles after a recovery started (states %0d %0d)",
+           waited,
+           status[0].state,
+           status[1].state
+           ));
+    end
+    for (int side = 0; side < SIDES; side++) begin
+      if (recovery_count[side] == recovery_before[side]) fail("recovery event missing");
+      if (down_count[side] != down_before[side]) fail("recovery went through DOWN");
+    end
+    wait_cycles(4);
+    checks += 3;
+  endtask
+
+  task automatic snapshot(output int unsigned recovery_before[SIDES],
+                          output int unsigned down_before[SIDES]);
+    for (int side = 0; side < SIDES; side++) begin
+      recovery_before[side] = recovery_count[side];
+      down_before[side] = down_count[side];
+    end
+  endtask
+
+  // Lanes of one direction fail at a random point of the traffic. A lane in
+  // use forces a recovery, and so does any lane that goes silent, because the
+  // others lose their alignment waiting for it. Any other lane out of use is
+  // only dropped from the good set.
+  task automatic lane_failure(int dir, logic [LANES-1:0] lanes, int unsigned flits);
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    logic [LANES-1:0] used;
+    used = in_use_lanes(dir);
+    snapshot(recovery_before, down_before);
+    wait_cycles($urandom_range(2 * (mon_interval + 1) * rate));
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lanes[lane]) break_lane(dir, lane);
+    end
+    if ((lanes & (used | silent[dir])) != '0) begin
+      await_recovery(recovery_before, down_before);
+    end else begin
+      wait_cycles(4 * (mon_interval + 2) * rate + 100);
+      if (recovery_count[0] != recovery_before[0] || recovery_count[1] != recovery_before[1]) begin
+        fail("a lane out of use caused a recovery");
+      end
+      if (!(link_active[0] && link_active[1])) fail("a lane out of use took the link down");
+    end
+    check_lanes();
+    carry_traffic(flits);
+  endtask
+
+  // Wait for both sides to reach DOWN
+  task automatic await_down(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!(link_down[0] && link_down[1]) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(link_down[0] && link_down[1])) fail("link did not go DOWN");
+    wait_cycles(PIPE_DEPTH + 4);
+    for (int dir = 0; dir < SIDES; dir++) begin
+      stuck[dir]   = '0;
+      noisy[dir]   = '0;
+      faulted[dir] = '0;
+    end
+    lenient = 1'b0;
+    checks++;
+  endtask
+
+  task automatic start_recovery_run(int unsigned new_rate, logic reverse_ab, logic reverse_ba,
+                                    logic [9:0] interval, logic [1:0] spares_a,
+                                    logic [1:0] spares_b);
+    set_channel(new_rate, 1, 0, reverse_ab, reverse_ba);
+    cfg[0].spare_mask = spares_a;
+    cfg[1].spare_mask = spares_b;
+    setup_sides(interval, ura_fec_e'($urandom_range(1)), URA_FEC_NONE);
+    cfg[1].fec_mode = cfg[0].fec_mode;
+    mon_fec[1] = cfg[0].fec_mode;
+    wait_cycles(PIPE_DEPTH + 2);
+    bring_up(1'b1);
+    lenient = 1'b1;
+    allow_marker_errors(1'b1);
+    for (int side = 0; side < SIDES; side++) mon_fresh[side] = FRESH_CLEAR;
+    carry_traffic(30);
+  endtask
+
+  task automatic end_recovery_run();
+    allow_marker_errors(1'b0);
+    tear_down($urandom_range(1), 1'b0);
+    for (int side = 0; side < SIDES; side++) cfg[side].spare_mask = 2'b11;
+  endtask
+
+  // Failed lanes in use are repaired onto the enabled spares, and one more
+  // failure drops the direction to 8 lanes
+  task automatic repair_run(int unsigned new_rate, logic reverse_ab, logic reverse_ba,
+                            logic [1:0] spares);
+    int dir;
+    dir = $urandom_range(1);
+    start_recovery_run(new_rate, reverse_ab, reverse_ba, 10'd32, (dir == 0) ? 2'b11 : spares,
+                       (dir == 1) ? 2'b11 : spares);
+    while (expected_width(
+        1 - dir
+    ) == 16) begin
+      lane_failure(dir, 18'(1) << pick_from(in_use_lanes(dir)), 40);
+    end
+    if (expected_width(1 - dir) != 8) fail("repair run did not reach 8 lanes");
+    end_recovery_run();
+  endtask
+
+  // With no spare enabled every failure in use costs width: 8 lanes, then 4, then DOWN
+  task automatic degrade_run(int unsigned new_rate, logic reverse_ab, logic reverse_ba);
+    int dir;
+    logic [LANES-1:0] unused;
+    dir = $urandom_range(1);
+    for (int side = 0; side < SIDES; side++) cfg[side].train_timeout = 24'd20000;
+    start_recovery_run(new_rate, reverse_ab, reverse_ba, 10'd16, (dir == 0) ? 2'b11 : 2'b00,
+                       (dir == 1) ? 2'b11 : 2'b00);
+
+    // One failure in use, 8 lanes
+    lane_failure(dir, 18'(1) << pick_from(in_use_lanes(dir)), 40);
+    if (expected_width(1 - dir) != 8) fail("degrade run did not reach 8 lanes");
+
+    // Data lanes out of use fail two at a time until only 8 are left
+    unused = DATA_MASK & ~faulted[dir] & ~in_use_lanes(dir);
+    while (unused != '0) begin
+      logic [LANES-1:0] lanes;
+      lanes = '0;
+      lanes[pick_from(unused)] = 1'b1;
+      unused &= ~lanes;
+      if (unused != '0) begin
+        lanes[pick_from(unused)] = 1'b1;
+        unused &= ~lanes;
+      end
+      lane_failure(dir, lanes, 20);
+    end
+
+    // One more in use, 4 lanes
+    lane_failure(dir, 18'(1) << pick_from(in_use_lanes(dir)), 40);
+    if (expected_width(1 - dir) != 4) fail("degrade run did not reach 4 lanes");
+
+    // Out of use lanes go quietly, then the last failure leaves 3 lanes and DOWN
+    unused = DATA_MASK & ~faulted[dir] & ~in_use_lanes(dir);
+    while (unused != '0) begin
+      logic [LANES-1:0] lanes;
+      lanes = '0;
+      lanes[pick_from(unused)] = 1'b1;
+      unused &= ~lanes;
+      lane_failure(dir, lanes, 20);
+    end
+    break_lane(dir, pick_from(in_use_lanes(dir)));
+    await_down(3 * (mon_interval + 2) * rate + 2 * 24'd20000);
+    allow_marker_errors(1'b0);
+    for (int side = 0; side < SIDES; side++) begin
+      cfg[side].spare_mask = 2'b11;
+      cfg[side].train_timeout = 24'd60000;
+    end
+  endtask
+
+  // Firmware asks one side for a recovery, and the peer follows on the training words
+  task automatic firmware_recovery(int side);
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    int unsigned vc_before[SIDES];
+    int unsigned rty_before[SIDES];
+    snapshot(recovery_before, down_before);
+    for (int index = 0; index < SIDES; index++) begin
+      vc_before[index]  = vc_pulses[index];
+      rty_before[index] = rty_pulses[index];
+    end
+    wait_cycles($urandom_range(2 * (mon_interval + 1) * rate));
+    pulse_link_up(side);
+    await_recovery(recovery_before, down_before);
+    for (int index = 0; index < SIDES; index++) begin
+      if (rty_pulses[index] == rty_before[index]) fail("no peer E after recovery");
+      if (vc_pulses[index] != vc_before[index]) fail("peer depths sent after recovery");
+    end
+    check_lanes();
+    carry_traffic(60);
+    checks += 2;
+  endtask
+
+  // One side goes DOWN and straight back up. From ACTIVE the peer sees zero
+  // words or fresh training words at a marker beat and goes DOWN until
+  // firmware brings it up. When the peer is already in RECOVERY, it finds the
+  // fresh-start flag in CONFIG instead and restarts there without stopping.
+  task automatic quick_restart(int side, logic during_recovery);
+    int unsigned waited;
+    int unsigned vc_before[SIDES];
+    int unsigned down_before;
+    int unsigned restarts_before;
+    logic peer_went_down;
+    for (int index = 0; index < SIDES; index++) vc_before[index] = vc_pulses[index];
+    down_before = down_count[1-side];
+    restarts_before = restarts;
+    peer_went_down = 1'b0;
+    mon_fresh[side] = FRESH_SET;
+    mon_fresh[1-side] = FRESH_ANY;
+    wait_cycles($urandom_range(2 * (mon_interval + 1) * rate));
+    if (during_recovery) begin
+      pulse_link_up(1 - side);
+      wait_cycles($urandom_range(8));
+    end
+    cfg[side].link_down_req <= 1'b1;
+    @(posedge clk);
+    cfg[side].link_down_req <= 1'b0;
+    cfg[side].link_up_req   <= 1'b1;
+    @(posedge clk);
+    cfg[side].link_up_req <= 1'b0;
+    waited = 0;
+    while (!(link_active[0] && link_active[1]) && waited < RECOVERY_LIMIT) begin
+      if (status[1-side].state == URA_LINK_DOWN && !cfg[1-side].link_up_req) begin
+        peer_went_down = 1'b1;
+        pulse_link_up(1 - side);
+      end
+      @(posedge clk);
+      waited++;
+    end
+    if (!(link_active[0] && link_active[1])) fail("link not back after a quick restart");
+    wait_cycles(4);
+    if (down_count[1-side] == down_before) fail("peer kept its link state over a restart");
+    if (during_recovery && (peer_went_down || restarts == restarts_before)) begin
+      fail("recovering peer did not restart from CONFIG");
+    end
+    if (!during_recovery && !peer_went_down) fail("active peer did not go DOWN on a restart");
+    for (int index = 0; index < SIDES; index++) begin
+      if (vc_pulses[index] == vc_before[index]) fail("no peer depths after a restart");
+      restart_seen[index] = 1'b0;
+      mon_fresh[index] = FRESH_CLEAR;
+    end
+    carry_traffic(60);
+    checks += 4;
+  endtask
+
+  // Link up with the other FEC mode while ACTIVE goes DOWN first on both sides
+  task automatic fec_change();
+    int unsigned down_before[SIDES];
+    int unsigned vc_before[SIDES];
+    int unsigned waited;
+    ura_fec_e new_mode;
+    new_mode = (cfg[0].fec_mode == URA_FEC_SSC3) ? URA_FEC_NONE : URA_FEC_SSC3;
+    for (int side = 0; side < SIDES; side++) begin
+      down_before[side] = down_count[side];
+      vc_before[side] = vc_pulses[side];
+      cfg[side].fec_mode = new_mode;
+      mon_fec[side] = new_mode;
+      mon_fresh[side] = FRESH_SET;
+    end
+    fork
+      pulse_link_up(0);
+      begin
+        wait_cycles($urandom_range(40));
+        pulse_link_up(1);
+      end
+    join
+    waited = 0;
+    while (!(link_active[0] && link_active[1] && down_count[0] != down_before[0] &&
+             down_count[1] != down_before[1]) && waited < LINK_UP_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(link_active[0] && link_active[1])) fail("link not back after a FEC mode change");
+    wait_cycles(4);
+    for (int side = 0; side < SIDES; side++) mon_fresh[side] = FRESH_CLEAR;
+    for (int side = 0; side < SIDES; side++) begin
+      if (down_count[side] == down_before[side]) fail("FEC mode change did not go DOWN");
+      if (vc_pulses[side] == vc_before[side]) begin
+        fail($sformatf(
+             "FEC mode change was not a fresh start on side %0d (%0d cycles, down %0d to %0d)",
+             side,
+             waited,
+             down_before[side],
+             down_count[side]
+             ));
+      end
+      if (fec_mode[side] != new_mode) fail("new FEC mode not latched");
+    end
+    carry_traffic(60);
+    checks += 3;
+  endtask
+
+  // Random bit errors on every lane: marker errors, but no lane marked failed
+  task automatic bit_error_run(int unsigned windows);
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    int unsigned errors_before[SIDES];
+    set_channel(1, 1, 0, 1'($urandom), 1'($urandom));
+    setup_sides(10'd256, URA_FEC_SSC3, URA_FEC_SSC3);
+    wait_cycles(PIPE_DEPTH + 2);
+    bring_up(1'b1);
+    snapshot(recovery_before, down_before);
+    for (int side = 0; side < SIDES; side++) begin
+      errors_before[side] = marker_errors[side];
+      noise_odds[side] = BER_WORD_ODDS;
+      noisy[side] = '1;
+    end
+    noisy_data = 1'b1;
+    allow_marker_errors(1'b1);
+    wait_cycles(windows * 64 * 257);
+    for (int side = 0; side < SIDES; side++) begin
+      if (recovery_count[side] != recovery_before[side] || down_count[side] != down_before[side])
+      begin
+        fail("bit errors caused a recovery");
+      end
+      if (marker_errors[side] == errors_before[side]) fail("no marker errors at 1e-5");
+      if (noisy_flits[1-side] == 0) fail("no damaged flits at 1e-5");
+    end
+    check_lanes();
+    for (int side = 0; side < SIDES; side++) noisy[side] = '0;
+    wait_cycles(4 * 257);
+    allow_marker_errors(1'b0);
+    tear_down($urandom_range(1), 1'b0);
+    checks += 2;
+  endtask
+
+  // A noisy lane crosses the marker error limit within one window and is replaced
+  task automatic noisy_lane_run();
+    int dir;
+    int unsigned lane;
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    dir = $urandom_range(1);
+    start_recovery_run(1 << $urandom_range(2), 1'($urandom), 1'($urandom), 10'd16, 2'b11, 2'b11);
+    cfg[1-dir].marker_err_limit = 8'd6;
+    lane = pick_from(in_use_lanes(dir));
+    snapshot(recovery_before, down_before);
+    noise_odds[dir] = 4;
+    noisy[dir][lane] = 1'b1;
+    faulted[dir][lane] = 1'b1;
+    await_recovery(recovery_before, down_before);
+    check_lanes();
+    carry_traffic(60);
+    cfg[1-dir].marker_err_limit = 8'd32;
+    noisy[dir] = '0;
+    end_recovery_run();
+  endtask
+
+  // Payload made of valid training words on every lane never starts a recovery
+  task automatic training_payload_run(int unsigned new_rate);
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    set_channel(new_rate, 1, 0, 1'($urandom), 1'($urandom));
+    setup_sides(10'd16, URA_FEC_SSC3, URA_FEC_SSC3);
+    wait_cycles(PIPE_DEPTH + 2);
+    flit_mode = 1;
+    bring_up(1'b1);
+    snapshot(recovery_before, down_before);
+    carry_traffic(400);
+    for (int side = 0; side < SIDES; side++) begin
+      if (recovery_count[side] != recovery_before[side]) fail("payload started a recovery");
+    end
+    flit_mode = 0;
+    tear_down($urandom_range(1), 1'b0);
+    checks++;
+  endtask
+
   function automatic logic [9:0] random_interval();
     case ($urandom_range(
         5
@@ -626,7 +1275,12 @@ module tb_lan;
     rst_n = 1'b0;
     cycle = 0;
     checks = 0;
+    restarts = 0;
+    for (int width = 0; width < 3; width++) narrow_beats[width] = 0;
     traffic_check = 1'b0;
+    lenient = 1'b0;
+    noisy_data = 1'b0;
+    flit_mode = 0;
     rate = 1;
     mon_interval = 10'd256;
     for (int side = 0; side < SIDES; side++) begin
@@ -635,6 +1289,7 @@ module tb_lan;
       cfg[side].train_timeout = 24'd60000;
       cfg[side].width_cap = URA_WIDTH_16;
       cfg[side].spare_mask = 2'b11;
+      cfg[side].marker_err_limit = 8'd32;
       fatal[side] = 1'b0;
       tx_ready[side] = 1'b0;
       corrupt[side] = '0;
@@ -655,6 +1310,24 @@ module tb_lan;
       rty_pulses[side] = 0;
       vc_pulses[side] = 0;
       marker_errors[side] = 0;
+      recovery_count[side] = 0;
+      stuck[side] = '0;
+      noisy[side] = '0;
+      noise_odds[side] = BER_WORD_ODDS;
+      faulted[side] = '0;
+      spare_enable[side] = 2'b11;
+      next_send[side] = 0;
+      rx_abs[side] = 0;
+      e_offset[side] = '0;
+      dropped[side] = 0;
+      noisy_flits[side] = 0;
+      restart_seen[side] = 1'b0;
+      mon_fresh[side] = FRESH_SET;
+      mon_next_part[side] = 0;
+      mon_records[side] = 0;
+      mon_sub[side] = 0;
+      mon_width[side] = 16;
+      for (int lane = 0; lane < LANES; lane++) mon_lane_logical[side][lane] = lane;
       mon_phase[side] = MON_IDLE;
       mon_count_valid[side] = 1'b0;
       mon_last_marker[side] = 1'b0;
@@ -666,23 +1339,28 @@ module tb_lan;
     wait_cycles(5);
 
     // Straight channel, full rate, default marker interval
+    step_name = "link_run";
     link_run(1, 0, 0, 1'b0, 1'b0, 10'd256, 600);
 
     // Every lane rate with random skew and reversal
     for (int rate_step = 0; rate_step < 4; rate_step++) begin
+      step_name = "link_run";
       link_run(1 << rate_step, 1, 0, 1'($urandom), 1'($urandom), random_interval(), 150);
     end
 
     // Three cycles of skew on each lane in turn
     for (int lane = 0; lane < LANES; lane++) begin
+      step_name = "link_run";
       link_run(1 << (lane % 4), 2, lane, 1'(lane % 3 == 0), 1'(lane % 2), 10'd8, 40);
     end
 
     // Reversed both ways at the slowest rate
+    step_name = "link_run";
     link_run(8, 1, 0, 1'b1, 1'b1, 10'd16, 60);
 
     // Random runs
     for (int run = 0; run < 6; run++) begin
+      step_name = "link_run";
       link_run(1 << $urandom_range(3), 1, 0, 1'($urandom), 1'($urandom), random_interval(),
                $urandom_range(200, 20));
     end
@@ -734,8 +1412,60 @@ module tb_lan;
     end
 
     // Back up once more after the failed attempts
+    step_name = "link_run";
     link_run(1, 1, 0, 1'b1, 1'b0, 10'd32, 100);
 
+    // Spare repair with two spares and with one, straight and reversed
+    step_name = "repair_run";
+    repair_run(1, 1'b0, 1'b0, 2'b11);
+    step_name = "repair_run";
+    repair_run(1 << $urandom_range(3), 1'b1, 1'b1, 2'b11);
+    step_name = "repair_run";
+    repair_run(1 << $urandom_range(3), 1'($urandom), 1'($urandom), $urandom_range(1
+               ) ? 2'b01 : 2'b10);
+
+    // No spares: 8 lanes, 4 lanes, DOWN
+    step_name = "degrade_run";
+    degrade_run(1, 1'b0, 1'b0);
+    step_name = "degrade_run";
+    degrade_run(1 << $urandom_range(3), 1'($urandom), 1'($urandom));
+
+    // Recovery asked for by firmware on either side, and a peer that restarts
+    step_name = "start_recovery_run";
+    start_recovery_run(1 << $urandom_range(3), 1'($urandom), 1'($urandom), random_interval(), 2'b11,
+                       2'b11);
+    step_name = "firmware_recovery";
+    firmware_recovery(0);
+    step_name = "firmware_recovery";
+    firmware_recovery(1);
+    step_name = "quick_restart";
+    quick_restart($urandom_range(1), 1'b0);
+    step_name = "quick_restart";
+    quick_restart($urandom_range(1), 1'b1);
+    step_name = "firmware_recovery";
+    firmware_recovery($urandom_range(1));
+    step_name = "lane_failure";
+    lane_failure($urandom_range(1), 18'(1) << $urandom_range(DATA_LANES - 1), 60);
+    step_name = "fec_change";
+    fec_change();
+    step_name = "end_recovery_run";
+    end_recovery_run();
+
+    // A lane over the marker error limit, payload of training words, bit errors at 1e-5
+    step_name = "noisy_lane_run";
+    noisy_lane_run();
+    step_name = "training_payload_run";
+    training_payload_run(1);
+    step_name = "training_payload_run";
+    training_payload_run(1 << $urandom_range(3));
+    step_name = "bit_error_run";
+    bit_error_run(4);
+
+    $display(
+        "lan: %0d and %0d flits received, %0d and %0d dropped around recoveries, %0d and %0d recoveries, %0d restarts from CONFIG, flit beats at 16, 8, 4 lanes %0d %0d %0d, %0d and %0d damaged flits",
+        received[0], received[1], dropped[0], dropped[1], recovery_count[0], recovery_count[1],
+        restarts, narrow_beats[0], narrow_beats[1], narrow_beats[2], noisy_flits[0],
+        noisy_flits[1]);
     $display("PASS lan %0d checks", checks);
     $finish;
   end
