@@ -1,4 +1,4 @@
-// Lane channel of one direction: rate strobe, per-lane skew and fault hooks
+// Lane channel of one direction: rate strobe, per-lane skew and error injection
 `timescale 1ps / 1ps
 module ura_tb_channel
   import ura_pkg::*;
@@ -11,11 +11,23 @@ module ura_tb_channel
     output logic [URA_NUM_PHY_LANES-1:0]                    rx_valid
 );
 
+  localparam int BEAT_BITS = URA_NUM_PHY_LANES * URA_LANE_BITS;
+
   typedef struct {
     logic [URA_LANE_BITS-1:0] word;
     longint unsigned due;
     longint unsigned beat;
   } lane_word_t;
+
+  // One flit the channel damaged
+  typedef struct {
+    longint unsigned cycle;
+    int seq;
+    int flit_type;
+    int symbols;
+    bit correctable;
+    bit aimed;
+  } damage_t;
 
   // Settings, changed by the test between phases
   int rate_divider = 1;
@@ -23,17 +35,59 @@ module ura_tb_channel
   bit reversed = 0;
   logic [URA_NUM_PHY_LANES-1:0] stuck_mask = '0;
   logic [URA_LANE_BITS-1:0] stuck_word[URA_NUM_PHY_LANES];
-  int unsigned error_per_million = 0;
   int burst_length = 0;
   int burst_lane = 0;
+
+  // Random bit errors, independent per bit on every lane word
+  bit random_errors = 0;
+  real bit_error_rate = 1e-5;
+
+  // Aimed errors, in up to AIMS independent slots. A slot inverts its chosen
+  // flit bytes in flits whose type bit is set in its type mask and, with a
+  // sequence of 0 or above, whose sequence field equals it. The first skip
+  // matches pass clean, then one match in every is damaged until count runs out.
+  localparam int AIMS = 3;
+  bit [3:0] aim_types[AIMS];
+  int aim_seq[AIMS];
+  int aim_skip[AIMS];
+  int aim_every[AIMS];
+  int aim_left[AIMS];
+  int aim_matches[AIMS];
+  int aim_bytes[AIMS][$];
+
+  // Framing, as the transmitter sends it
+  int marker_interval = DEFAULT_MARKER_INTERVAL;
+  int width = URA_NUM_LANES;
+  bit fec_on = 1;
 
   // State
   lane_word_t lane_queue[URA_NUM_PHY_LANES][$];
   longint unsigned last_due[URA_NUM_PHY_LANES];
   longint unsigned tx_beats = 0;
   longint unsigned bits_flipped = 0;
+  longint unsigned error_gap = 0;
   int phase = 0;
   int burst_left = 0;
+  bit framed = 0;
+  int period_beat = 0;
+  int flit_beat = 0;
+  int flit_aim = -1;
+  ura_flit_t flit_sent;
+  ura_flit_t flit_seen;
+
+  // Damage statistics
+  longint unsigned damaged_flits = 0;
+  longint unsigned damaged_by_type[4];
+  longint unsigned correctable_flits = 0;
+  longint unsigned uncorrectable_flits = 0;
+  longint unsigned correctable_ways = 0;
+  longint unsigned single_symbol_ways = 0;
+  longint unsigned multi_symbol_ways = 0;
+  longint unsigned aimed_flits = 0;
+  longint unsigned aimed_by_type[4];
+  longint unsigned damaged_marker_beats = 0;
+  longint unsigned damaged_spare_words = 0;
+  damage_t damage_log[$];
 
   // Latency probe: cycle at which the last data lane delivered a beat
   bit record_arrival = 0;
@@ -46,30 +100,75 @@ module ura_tb_channel
       stuck_word[l] = '0;
       last_due[l] = 0;
     end
+    for (int t = 0; t < 4; t++) begin
+      damaged_by_type[t] = 0;
+      aimed_by_type[t]   = 0;
+    end
+    for (int a = 0; a < AIMS; a++) begin
+      aim_types[a] = '0;
+      aim_seq[a] = -1;
+      aim_skip[a] = 0;
+      aim_every[a] = 1;
+      aim_left[a] = 0;
+      aim_matches[a] = 0;
+    end
     tx_ready = 1'b0;
     rx_valid = '0;
     rx_data  = '0;
   end
 
-  function automatic logic [URA_LANE_BITS-1:0] damage(int lane, logic [URA_LANE_BITS-1:0] word);
-    logic [URA_LANE_BITS-1:0] result;
-    result = word;
-    if (stuck_mask[lane]) result = stuck_word[lane];
-    if (error_per_million != 0 && ($urandom % 1000000) < error_per_million) begin
-      result[$urandom%URA_LANE_BITS] ^= 1'b1;
-      bits_flipped++;
-    end
-    if (burst_left > 0 && lane == burst_lane) begin
-      result = ~result;
-      bits_flipped += longint'(URA_LANE_BITS);
-    end
-    return result;
+  // Bits to the next random error, geometric with the set rate
+  function automatic longint unsigned error_distance();
+    real uniform;
+    uniform = (real'($urandom) + 1.0) / 4294967296.0;
+    return longint'($floor($ln(uniform) / $ln(1.0 - bit_error_rate)));
+  endfunction
+
+  function automatic void start_random_errors(real rate);
+    bit_error_rate = rate;
+    random_errors = 1;
+    error_gap = error_distance();
+  endfunction
+
+  function automatic void stop_random_errors();
+    random_errors = 0;
   endfunction
 
   // Start a burst of inverted words on one lane
   function automatic void start_burst(int lane, int beats);
     burst_lane = lane;
     burst_left = beats;
+  endfunction
+
+  function automatic void aim(int slot, bit [3:0] types, int seq, int skip, int every, int count,
+                              int bytes[$]);
+    aim_types[slot] = types;
+    aim_seq[slot] = seq;
+    aim_skip[slot] = skip;
+    aim_every[slot] = every;
+    aim_left[slot] = count;
+    aim_matches[slot] = 0;
+    aim_bytes[slot] = bytes;
+  endfunction
+
+  function automatic void aim_off();
+    for (int a = 0; a < AIMS; a++) aim_left[a] = 0;
+  endfunction
+
+  function automatic void clear_damage();
+    damaged_flits = 0;
+    for (int t = 0; t < 4; t++) damaged_by_type[t] = 0;
+    correctable_flits = 0;
+    uncorrectable_flits = 0;
+    correctable_ways = 0;
+    single_symbol_ways = 0;
+    multi_symbol_ways = 0;
+    aimed_flits = 0;
+    for (int t = 0; t < 4; t++) aimed_by_type[t] = 0;
+    damaged_marker_beats = 0;
+    damaged_spare_words = 0;
+    bits_flipped = 0;
+    damage_log.delete();
   endfunction
 
   function automatic void randomize_skew();
@@ -85,19 +184,179 @@ module ura_tb_channel
     return 0;
   endfunction
 
+  function automatic bit is_marker(int lane, logic [URA_LANE_BITS-1:0] word);
+    return word[31:24] == MARKER_TAG && int'(word[23:19]) == lane && word[18:16] == 3'b000;
+  endfunction
+
+  function automatic bit all_markers();
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (!is_marker(l, tx_data[l])) return 0;
+    end
+    return 1;
+  endfunction
+
+  // A new flit starts on this beat: pick the slot that damages it, or -1
+  function automatic int aim_decision();
+    ura_flit_hdr_t header;
+    int chosen;
+    header = tx_data[0][15:0];
+    chosen = -1;
+    for (int a = 0; a < AIMS; a++) begin
+      if (aim_left[a] > 0 && aim_types[a][header.flit_type] &&
+          (aim_seq[a] < 0 || int'(header.seq) == aim_seq[a])) begin
+        if (aim_skip[a] > 0) begin
+          aim_skip[a]--;
+        end else begin
+          aim_matches[a]++;
+          if ((aim_matches[a] - 1) % aim_every[a] == 0 && chosen < 0) begin
+            aim_left[a]--;
+            chosen = a;
+          end
+        end
+      end
+    end
+    return chosen;
+  endfunction
+
+  // Sort one finished flit by the damage it took
+  function automatic void flit_done();
+    ura_flit_hdr_t header;
+    damage_t record;
+    int way_symbols[URA_FEC_WAYS];
+    int symbols;
+    bit correctable;
+    if (flit_sent == flit_seen) return;
+    header  = flit_sent[15:0];
+    symbols = 0;
+    for (int w = 0; w < URA_FEC_WAYS; w++) way_symbols[w] = 0;
+    for (int i = 0; i < URA_FLIT_BYTES; i++) begin
+      if (flit_sent[8*i+:8] != flit_seen[8*i+:8]) begin
+        symbols++;
+        way_symbols[i%URA_FEC_WAYS]++;
+      end
+    end
+    correctable = fec_on;
+    for (int w = 0; w < URA_FEC_WAYS; w++) begin
+      if (way_symbols[w] > 1) correctable = 0;
+      if (fec_on && way_symbols[w] == 1) single_symbol_ways++;
+      if (fec_on && way_symbols[w] > 1) multi_symbol_ways++;
+    end
+    damaged_flits++;
+    damaged_by_type[header.flit_type]++;
+    if (correctable) begin
+      correctable_flits++;
+      for (int w = 0; w < URA_FEC_WAYS; w++) correctable_ways += longint'(way_symbols[w]);
+    end else begin
+      uncorrectable_flits++;
+    end
+    if (flit_aim >= 0) begin
+      aimed_flits++;
+      aimed_by_type[header.flit_type]++;
+    end
+    record.cycle = cycle;
+    record.seq = int'(header.seq);
+    record.flit_type = int'(header.flit_type);
+    record.symbols = symbols;
+    record.correctable = correctable;
+    record.aimed = flit_aim >= 0;
+    damage_log.push_back(record);
+  endfunction
+
   always @(posedge clk) begin
     int rx_lane;
     longint unsigned due;
     lane_word_t entry;
+    logic [URA_LANE_BITS-1:0] word[URA_NUM_PHY_LANES];
+    bit marker_beat;
+    bit flit_beat_now;
+    longint unsigned position;
 
     // Words taken this cycle
     if (tx_ready) begin
+
+      // Beat kind from the undamaged words
+      marker_beat   = 0;
+      flit_beat_now = 0;
+      if (!framed) begin
+        if (all_markers()) begin
+          framed = 1;
+          period_beat = 0;
+          flit_beat = 0;
+          marker_beat = 1;
+        end
+      end else if (period_beat == marker_interval) begin
+        marker_beat = 1;
+        period_beat = 0;
+        if (!all_markers()) framed = 0;
+      end else begin
+        flit_beat_now = 1;
+        period_beat++;
+        if (flit_beat == 0) begin
+          flit_aim  = aim_decision();
+          flit_sent = '0;
+          flit_seen = '0;
+        end
+      end
+
+      // Damage
+      for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+        word[l] = tx_data[l];
+        if (stuck_mask[l]) word[l] = stuck_word[l];
+        if (burst_left > 0 && l == burst_lane) word[l] = ~word[l];
+      end
+      if (flit_beat_now && flit_aim >= 0) begin
+        foreach (aim_bytes[flit_aim][i]) begin
+          int flit_byte_index, flit_word;
+          flit_byte_index = aim_bytes[flit_aim][i];
+          flit_word = flit_byte_index / 4;
+          if (flit_word / width == flit_beat) begin
+            word[flit_word%width][8*(flit_byte_index%4)+:8] ^= 8'hFF;
+          end
+        end
+      end
+      if (random_errors) begin
+        position = error_gap;
+        while (position < longint'(BEAT_BITS)) begin
+          word[position/URA_LANE_BITS][position%URA_LANE_BITS] ^= 1'b1;
+          position += 1 + error_distance();
+        end
+        error_gap = position - longint'(BEAT_BITS);
+      end
+      for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+        bits_flipped += longint'($countones(word[l] ^ tx_data[l]));
+      end
+
+      // Damage bookkeeping by beat kind
+      if (marker_beat) begin
+        for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+          if (word[l] != tx_data[l]) begin
+            damaged_marker_beats++;
+            break;
+          end
+        end
+      end
+      if (flit_beat_now) begin
+        for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+          if (l < width) begin
+            flit_sent[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = tx_data[l];
+            flit_seen[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = word[l];
+          end else if (word[l] != tx_data[l]) begin
+            damaged_spare_words++;
+          end
+        end
+        flit_beat++;
+        if (flit_beat * width == URA_FLIT_WORDS) begin
+          flit_beat = 0;
+          flit_done();
+        end
+      end
+
       for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
         rx_lane = reversed ? URA_NUM_PHY_LANES - 1 - l : l;
         due = cycle + longint'(skew[rx_lane]);
         if (due <= last_due[rx_lane] && tx_beats != 0) due = last_due[rx_lane] + 1;
         last_due[rx_lane] = due;
-        entry.word = damage(l, tx_data[l]);
+        entry.word = word[l];
         entry.due = due;
         entry.beat = tx_beats;
         lane_queue[rx_lane].push_back(entry);

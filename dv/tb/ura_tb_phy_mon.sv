@@ -32,6 +32,39 @@ module ura_tb_phy_mon
   logic [7:0] lane_xor[URA_NUM_PHY_LANES];
   ura_flit_t flit;
 
+  // Flit words that look like lane protocol words, by kind and lane
+  longint unsigned lookalikes[LOOKALIKE_KINDS][URA_NUM_PHY_LANES];
+
+  initial begin
+    for (int k = 0; k < LOOKALIKE_KINDS; k++) begin
+      for (int l = 0; l < URA_NUM_PHY_LANES; l++) lookalikes[k][l] = 0;
+    end
+  end
+
+  // A marker must name its own lane; the other kinds need a good CRC-8
+  function automatic void count_lookalike(int lane, logic [URA_LANE_BITS-1:0] word);
+    if (is_marker(lane, word)) lookalikes[LOOK_MARKER][lane]++;
+    if (word[7:0] == lane_crc8(word)) begin
+      case (word[31:24])
+        TRAINING_TAG: lookalikes[LOOK_TRAINING][lane]++;
+        DESKEW_TAG: lookalikes[LOOK_DESKEW][lane]++;
+        CONFIG_TAG: lookalikes[LOOK_CONFIG][lane]++;
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Lanes whose flit word lies wholly in the payload: at 16 lanes, lanes 1 to
+  // 12 with FEC on and 1 to 14 with FEC off. Lane 0 always carries the header.
+  function automatic bit lookalikes_everywhere(int payload_bytes);
+    for (int k = 0; k < LOOKALIKE_KINDS; k++) begin
+      for (int l = 1; 4 * l + 3 <= URA_HDR_BYTES + payload_bytes - 1 && l < width; l++) begin
+        if (lookalikes[k][l] == 0) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
   function automatic void start();
     state = MON_HUNT;
   endfunction
@@ -119,6 +152,7 @@ module ura_tb_phy_mon
             end
             for (int l = 0; l < width; l++) begin
               flit[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = tx_data[l];
+              count_lookalike(l, tx_data[l]);
             end
             flit_beat++;
             if (flit_beat * width == URA_FLIT_WORDS) begin

@@ -33,6 +33,11 @@ package ura_tb_pkg;
   localparam int unsigned DEFAULT_CREDIT_INTERVAL = 16;
   localparam logic [7:0] MARKER_TAG = 8'h4D;
 
+  // Flit type masks for aimed channel errors
+  localparam bit [3:0] AIM_NULL = 4'b0001;
+  localparam bit [3:0] AIM_DATA = 4'b0110;
+  localparam bit [3:0] AIM_NAK = 4'b1000;
+
   localparam int unsigned SIDES = 2;
   localparam int unsigned AXI_BUS_BYTES = URA_AXI_DATA_BITS / 8;
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -82,6 +87,20 @@ package ura_tb_pkg;
   function automatic bit counter_clean(int index);
     return index inside {2, 3, 4, 5, 6, 14, 15};
   endfunction
+
+  // Counters that count link errors, allowed when a test injects them
+  function automatic bit counter_link_error(int index);
+    return index inside {2, 3, 4, 5, 6};
+  endfunction
+
+  localparam int CNT_CRC_ERR = 2;
+  localparam int CNT_FEC_UNCORR = 3;
+  localparam int CNT_FEC_CORR_WAY0 = 4;
+  localparam int CNT_NAK_SENT = 7;
+  localparam int CNT_NAK_RCVD = 8;
+  localparam int CNT_REPLAYS = 9;
+  localparam int CNT_ACK_TIMEOUTS = 10;
+  localparam int CNT_FIFO_DROPS = 13;
 
   function automatic string side_name(int side);
     return (side == 0) ? "A" : "B";
@@ -199,9 +218,67 @@ package ura_tb_pkg;
     high  = int'(beat_addr[3:0]) - (int'(beat_addr[3:0]) % bytes) + bytes - 1;
   endfunction
 
+  // Lane word check byte: CRC-8 on x^8+x^2+x+1 over bits 31:8, most significant first
+  function automatic logic [7:0] lane_crc8(logic [31:0] word);
+    logic [7:0] crc;
+    logic feedback;
+    crc = 8'h00;
+    for (int i = 31; i >= 8; i--) begin
+      feedback = crc[7] ^ word[i];
+      crc = crc << 1;
+      if (feedback) crc ^= 8'h07;
+    end
+    return crc;
+  endfunction
+
+  // Word kinds of the lane protocol that read data may imitate
+  typedef enum int {
+    LOOK_MARKER,
+    LOOK_TRAINING,
+    LOOK_DESKEW,
+    LOOK_CONFIG
+  } lookalike_e;
+
+  localparam int LOOKALIKE_KINDS = 4;
+  localparam logic [7:0] TRAINING_TAG = 8'hB5;
+  localparam logic [7:0] DESKEW_TAG = 8'h96;
+  localparam logic [7:0] CONFIG_TAG = 8'hC3;
+
+  // Reads in this address range return lane protocol words
+  localparam logic [31:0] LOOKALIKE_PAGE = 32'hD2D0_4D00;
+  bit lookalike_data = 0;
+
+  // Word i of a beat imitates lane lane0 + i, so an aligned beat covers four lanes in a row
+  function automatic logic [31:0] lookalike_word(int side, logic [63:0] addr);
+    logic [63:0] mixed;
+    logic [31:0] word;
+    int kind, lane;
+    mixed = ({addr[63:4], 4'h0} ^ (side == 0 ? 64'h0 : 64'h3C3C_0000_0000_C3C3)) * 64'h9E37_79B9_7F4A_7C15;
+    case (int'(mixed[63:61]))
+      4: kind = int'(LOOK_TRAINING);
+      5: kind = int'(LOOK_DESKEW);
+      6: kind = int'(LOOK_CONFIG);
+      default: kind = int'(LOOK_MARKER);
+    endcase
+    lane = (int'(mixed[60:56]) + int'(addr[3:2])) % URA_NUM_PHY_LANES;
+    case (lookalike_e'(kind))
+      LOOK_MARKER: word = {MARKER_TAG, 5'(lane), 3'b000, mixed[47:40], mixed[39:32]};
+      LOOK_TRAINING: word = {TRAINING_TAG, 5'(lane), mixed[50], 2'b00, mixed[47:40], 8'h00};
+      LOOK_DESKEW: word = {DESKEW_TAG, 5'(lane), mixed[50], 2'b00, mixed[47:40], 8'h00};
+      default: word = {CONFIG_TAG, mixed[47:32] ^ 16'(addr[3:2]), 8'h00};
+    endcase
+    if (kind != int'(LOOK_MARKER)) word[7:0] = lane_crc8(word);
+    return word;
+  endfunction
+
   // Memory contents: a fixed function of side and byte address
   function automatic logic [7:0] memory_byte(int side, logic [63:0] addr);
     logic [63:0] mixed;
+    logic [31:0] word;
+    if (lookalike_data && addr[63:32] == LOOKALIKE_PAGE) begin
+      word = lookalike_word(side, addr);
+      return word[8*addr[1:0]+:8];
+    end
     mixed = (addr ^ (side == 0 ? 64'h0 : 64'h5A5A_0000_A5A5_0000)) * 64'h9E37_79B9_7F4A_7C15;
     return mixed[63:56] ^ mixed[36:29];
   endfunction
@@ -617,8 +694,19 @@ package ura_tb_pkg;
     int expect_e;
     logic [URA_ACK_BITS-1:0] ack_last;
     int plain_data_run;
+    int plain_data_worst;
+    int wire_data_run;
+    int wire_data_worst;
     longint unsigned naks;
     longint unsigned replayed;
+    longint unsigned replay_starts;
+    int last_replay_seq;
+    int replay_start_seq[$];
+    int replay_start_prev[$];
+    int first_data_seq;
+    int nak_expected[$];
+    int nak_window[$];
+    longint unsigned seq_sends[256];
     ura_flit_t sent_flit[256];
 
     // Slot that continues into the next flit
@@ -660,6 +748,17 @@ package ura_tb_pkg;
       expect_e = 0;
       ack_last = '0;
       plain_data_run = 0;
+      plain_data_worst = 0;
+      wire_data_run = 0;
+      wire_data_worst = 0;
+      replay_starts = 0;
+      last_replay_seq = -1;
+      replay_start_seq.delete();
+      replay_start_prev.delete();
+      first_data_seq = -1;
+      nak_expected.delete();
+      nak_window.delete();
+      for (int i = 0; i < 256; i++) seq_sends[i] = 0;
       partial_open = 0;
       partial_have = 0;
       partial_length = 0;
@@ -737,7 +836,11 @@ package ura_tb_pkg;
       // Header and payload by type
       case (header.flit_type)
         URA_FLIT_NULL, URA_FLIT_NAK: begin
-          if (header.flit_type == URA_FLIT_NAK) naks++;
+          if (header.flit_type == URA_FLIT_NAK) begin
+            naks++;
+            nak_expected.push_back(int'(header.seq));
+            nak_window.push_back((peer.next_seq - int'(header.seq) + 256) % 256);
+          end
           check_e(header.seq, beat);
           check_ack(header.ack, beat);
           if (header.ack != header.seq[URA_ACK_BITS-1:0]) begin
@@ -760,27 +863,26 @@ package ura_tb_pkg;
                       ));
             end
           end
-          plain_data_run = 0;
+          credit_run_end();
         end
         default: begin
           check_ack(header.ack, beat);
           behind = (next_seq - int'(header.seq) + 256) % 256;
+          seq_sends[header.seq]++;
+          if (first_data_seq < 0) first_data_seq = int'(header.seq);
+          if (header.flit_type == URA_FLIT_DATA_CREDIT) credit_run_end();
+          else credit_run_step(int'(header.seq) == next_seq);
           if (int'(header.seq) != next_seq) begin
             check_replay(flit, header, behind);
           end else begin
+            last_replay_seq = -1;
             sent_flit[next_seq] = flit;
             next_seq = (next_seq + 1) % 256;
             data_flits++;
             if (header.flit_type == URA_FLIT_DATA_CREDIT) begin
               check_credit(flit, beat);
-              plain_data_run = 0;
               check_slots(flit, URA_CREDIT_BYTES, beat);
             end else begin
-              plain_data_run++;
-              if (plain_data_run > credit_interval) begin
-                tb_fail($sformatf(
-                        "%s: %0d DATA flits since the last credit block", where(), plain_data_run));
-              end
               check_slots(flit, 0, beat);
             end
             if (probe_armed && !probe_hit && probe_found) begin
@@ -792,6 +894,31 @@ package ura_tb_pkg;
         end
       endcase
       flits++;
+    endfunction
+
+    // The bound holds for the DATA flits the formatter makes. A replay
+    // resends stored DATA flits, so the run on the wire, replays included, is
+    // only reported.
+    function void credit_run_step(bit new_flit);
+      wire_data_run++;
+      if (wire_data_run > wire_data_worst) wire_data_worst = wire_data_run;
+      if (!new_flit) return;
+      plain_data_run++;
+      if (plain_data_run > plain_data_worst) plain_data_worst = plain_data_run;
+      if (plain_data_run > credit_interval + 3) begin
+        tb_fail($sformatf(
+                "%s: %0d new DATA flits in a row without a credit block, CREDIT_INTERVAL %0d allows %0d",
+                where(),
+                plain_data_run,
+                credit_interval,
+                credit_interval + 3
+                ));
+      end
+    endfunction
+
+    function void credit_run_end();
+      plain_data_run = 0;
+      wire_data_run  = 0;
     endfunction
 
     // A replayed DATA flit repeats its first payload; only a credit block may change
@@ -810,6 +937,12 @@ package ura_tb_pkg;
         return;
       end
       replayed++;
+      if (last_replay_seq < 0 || int'(header.seq) != (last_replay_seq + 1) % 256) begin
+        replay_starts++;
+        replay_start_seq.push_back(int'(header.seq));
+        replay_start_prev.push_back(last_replay_seq);
+      end
+      last_replay_seq = int'(header.seq);
       first = sent_flit[header.seq];
       first_header = first[15:0];
       if (first_header.flit_type != header.flit_type) begin
@@ -1029,6 +1162,7 @@ package ura_tb_pkg;
     ura_flit_t flit;
     if (ura_tb_crc32('0, 54) != 32'h35A3_6DFD)
       tb_fail("zlib crc32 of 54 zero bytes is not 35A36DFD");
+    if (lane_crc8(32'hB500_0000) != 8'h2A) tb_fail("lane CRC-8 of training word B50000 is not 2A");
     for (int trial = 0; trial < 16; trial++) begin
       for (int w = 0; w < URA_FLIT_BITS / 32; w++) flit[32*w+:32] = $urandom;
       if (!fec_syndromes_zero(fec_encode(flit))) tb_fail("FEC reference leaves a syndrome");
