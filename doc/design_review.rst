@@ -24,7 +24,7 @@ test belongs to a part of the block that is not built yet.
      - The ACK field is absolute (E mod 64 in 6 bits), written after the
        replay multiplexer on every flit and taken from any flit that passes
        CRC. At most 63 flits are unacknowledged. There is no second pointer.
-     - TESTS_ROW1
+     - ``ack_wrap_one_way``, ``nak_oldest_wrap``; the retry unit testbench's one-way phase past sequence wrap; the ``rty_link`` Murphi model (``make model``)
    * - 2
      - The peer could not tell a fresh link-up from recovery, so after a
        one-sided restart old read data could answer a new read with the same
@@ -32,7 +32,7 @@ test belongs to a part of the block that is not built yet.
      - high
      - CONFIG carries a fresh-start flag. A side in RECOVERY that sees it, or
        a peer E outside its window, takes the DOWN actions first.
-     - TESTS_ROW2
+     - ``fresh_start_reset``, ``reset_mid_traffic``; the fresh-start counterexample of the ``rty_link`` model
    * - 3
      - Credit returns used the single dispatch slot, so streams in both
        directions settled near 49% of capacity and responses starved behind
@@ -41,7 +41,7 @@ test belongs to a part of the block that is not built yet.
      - Absolute freed counts travel in a credit block in every NULL and NAK
        flit and in DATA_CREDIT flits, written by the retry unit at send time
        and removed before the parser.
-     - TESTS_ROW3
+     - every top-level test (the PHY monitor checks every credit block and the bound between blocks); the scheduler unit testbench. Goodput with streams both ways: ``stream_goodput``, not written yet
    * - 4
      - The transmit budget failed for two-word programs, held flits and
        marker collisions, and the second slot of a flit was framed at 9 cycles.
@@ -50,40 +50,40 @@ test belongs to a part of the block that is not built yet.
        one word, the front flit is handed over at every flit slot, markers
        never delay a flit on an idle link by more than one cycle, and the
        parser frames and extracts in one cycle.
-     - TESTS_ROW4
+     - ``latency`` (5 cycles to the PHY, 6 when a marker beat falls in the way, 7 from the PHY); second-slot latency in the parser unit testbench
    * - 5
      - A fixed slot length forced a full-size last stream chunk, giving 93.4%
        goodput for 1 KB packets.
      - high
      - A table entry can take the slot length from a slot field, and the bulk
        move length can come from the record.
-     - TESTS_ROW5
+     - formatter unit testbench (bulk length from the record count) and parser unit testbench (length from a field); ``stream_goodput`` not written yet
    * - 6
      - A FEC-off chunk needed two microcode words, halving goodput.
      - medium
      - Insert takes its source from the accumulator, a record field or an
        immediate, so the chunk is one word.
-     - TESTS_ROW6
+     - formatter unit testbench (FEC-off middle chunk is one word, one record per cycle); ``stream_goodput`` not written yet
    * - 7
      - A 64-byte slot could span three flits, which neither the packing
        window nor the parser could reach.
      - medium
      - A slot is at most one payload long, table writes over it get PSLVERR,
        and the microcode build checks it.
-     - TESTS_ROW7
+     - formatter unit testbench (longest slot at every payload offset, ROM length check at elaboration), parser unit testbench (over-long length is a protocol error), ports unit testbench (``PRS_CTRL`` with ``LEN_BASE`` over 58 gets PSLVERR)
    * - 8
      - A link-down in mid-packet merged or split stream packets.
      - medium
      - The stream output closes an open packet with a truncated ``tlast``
        beat, and the stream input discards beats up to the ``tlast`` of a
        packet open at DOWN.
-     - TESTS_ROW8
+     - stream unit testbench (link DOWN at every chunk position on both sides); top-level stream tests not written yet
    * - 9
      - The FEC mode could change in RECOVERY over a kept replay buffer, and
        stored flits would be replayed in the wrong layout.
      - medium
      - The FEC mode is latched at a fresh start and changes only through DOWN.
-     - TESTS_ROW9
+     - lanes unit testbench (link-up with a new FEC mode while ACTIVE goes DOWN first); top-level test not written yet
    * - 10
      - Write data accepted ahead of its address was orphaned at DOWN, so the
        memory paired it with the next write's address and every later write
@@ -92,7 +92,7 @@ test belongs to a part of the block that is not built yet.
      - The manager drives W beats of a burst only once its AW is on AWVALID
        and holds that AW through DOWN until it is accepted. The subordinate
        accepts W beats only after their AW.
-     - TESTS_ROW10
+     - rule in the ports RTL; ``write_orphan_down`` not written yet
    * - 11
      - Payload that matched a marker or training word was removed by the
        receiver, and each replay repeated the fault, so the link hung.
@@ -100,7 +100,7 @@ test belongs to a part of the block that is not built yet.
      - Markers are sent at fixed beat positions counted from the end of
        CONFIG, between whole flits, and the receiver looks for markers and
        training words only there.
-     - TESTS_ROW11
+     - ``marker_lookalike``; lanes unit testbench (payload equal to marker, training and CONFIG words)
    * - 12
      - At a bit error rate of 1e-5 about 8% of marker checks fail on a healthy
        lane, so a plain error count marked every lane failed within a
@@ -109,7 +109,7 @@ test belongs to a part of the block that is not built yet.
      - A lane fails only when more than ``MARKER_ERR_LIMIT`` (32) of 64
        consecutive marker checks fail, and the count restarts every window of
        64 markers.
-     - TESTS_ROW12
+     - lanes unit testbench (long run at 1e-5 on every lane with no lane failed); ``ber_marker_window`` not written yet
    * - 13
      - One slot per cycle limited 1 KB stream packets to 93.8% goodput,
        because the short last chunk used a whole cycle.
@@ -117,7 +117,7 @@ test belongs to a part of the block that is not built yet.
      - A stream chunk slot with full control (type 11) carries the tail of
        one packet and the head of the next, so chunks stay full while packets
        follow each other.
-     - TESTS_ROW13
+     - stream unit testbench (1 KB packets back to back need 97.0% of slot capacity with FEC on and 97.2% with FEC off, counted in slot bytes); ``stream_goodput`` not written yet
    * - 14
      - After a reset of one adapter alone, its own AXI memory could return old
        data for a new read, and a cut-off write burst took its last beats from
@@ -125,4 +125,4 @@ test belongs to a part of the block that is not built yet.
      - medium
      - The specification requires the logic attached to an adapter's ports to
        be reset with it, and the testbench resets them together.
-     - TESTS_ROW14
+     - ``reset_mid_traffic`` and ``fresh_start_reset`` reset each adapter together with its host and memory models

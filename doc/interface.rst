@@ -201,8 +201,9 @@ freed count has grown by a quarter of its queue depth since the last block
 sent, or when ``CREDIT_INTERVAL`` DATA flits have been sent without one. The
 formatter decides this when it opens a flit, up to two flits ahead of the one
 being sent, and moves the block one flit later when a straddling slot would not
-fit beside it, so at most ``CREDIT_INTERVAL + 3`` DATA flits are sent in a row
-without a credit block.
+fit beside it, so at most ``CREDIT_INTERVAL + 3`` new DATA flits are sent in
+a row without a credit block. Replayed flits keep the type they were first sent
+with and are not counted.
 
 Slots
 -----
@@ -643,7 +644,7 @@ An access to an address not listed gets PSLVERR.
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
-     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the link left ACTIVE or RECOVERY for DOWN), [2] ``LINK_UP`` (the link reached ACTIVE), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
+     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the link left ACTIVE or RECOVERY for DOWN, or a recovery restarted as a fresh start), [2] ``LINK_UP`` (the link reached ACTIVE), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
    * - 0x018
      - ``IRQ_ENABLE``
      - RW

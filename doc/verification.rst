@@ -313,10 +313,42 @@ blocks travelled in NULL flits, is a run of 60 DATA flits. The checker prints
 both figures at the end of every test and holds only the first to the bound,
 since the specification derives the bound from the formatter's choice.
 
-On a clean channel a full payload FIFO still causes NAKs and replays (for
-example ``FIFO_DROPS`` 29 and ``SEQ_GAPS`` 340 on one side of
-``read_many_ids``). The specification allows this, so the tests pass, but it
-costs link throughput.
+With the parser finishing a flit in the same cycle as its last slot when NOP
+padding follows, a clean channel shows no payload FIFO drops or sequence gaps
+in ``read_many_ids`` and ``read_both_directions`` (``FIFO_DROPS`` and
+``SEQ_GAPS`` both 0 on seed 1).
+
+Planned tests
+~~~~~~~~~~~~~
+
+These cases are in the plan for parts whose top-level traffic is not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it will check
+   * - ``write_orphan_down``
+     - the memory holds AWREADY low while taking W beats, and the link goes
+       DOWN with one AW on AWVALID and one in the receive queue; after
+       restart no write stores another write's data (the manager issues W
+       beats only after their AW is on AWVALID, the subordinate takes W beats
+       only after their AW)
+   * - ``ber_marker_window``
+     - a long run at a bit error rate of 1e-5 on every lane at each width,
+       with no lane marked failed, since a lane fails only when more than
+       ``MARKER_ERR_LIMIT`` of 64 marker checks fail
+   * - ``stream_goodput``
+     - 1 KB and longer packets back to back, one direction and both, at 16,
+       8 and 4 lanes, 0.512 and 2.048 Gb/s, FEC on and off, against 95% of
+       payload capacity, with shorter packets reported beside it
+   * - ``lane_fail_mid_replay``
+     - a lane failing while a replay runs, with the replay restarting at 8
+       lanes and no loss or duplicate
+   * - ``writes_random``, ``messages``, ``all_traffic``
+     - AXI writes of every kind, messages and all traffic at once, with resets
+       and link DOWN in mid-traffic
 
 Running a test
 --------------
