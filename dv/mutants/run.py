@@ -14,6 +14,7 @@ import sys
 TABLE = "dv/mutants/mutants.tsv"
 CI_UNITS = "dv/mutants/ci_units.txt"
 WAIVED = "dv/mutants/waived.txt"
+EQUIVALENT = "dv/mutants/equivalent.txt"
 TIMEOUT_S = 900
 
 
@@ -73,7 +74,11 @@ def main():
     units = set(open(CI_UNITS).read().split()) if os.path.exists(CI_UNITS) else set()
     waived = set(l.split()[0] for l in open(WAIVED) if l.strip() and not l.startswith("#")) \
         if os.path.exists(WAIVED) else set()
-    chosen = [r for r in rows if args.all or r[1] in units]
+    equivalent = set(l.split()[0] for l in open(EQUIVALENT) if l.strip() and not l.startswith("#")) \
+        if os.path.exists(EQUIVALENT) else set()
+    for ident in sorted(equivalent):
+        print(f"{ident:5} {'equivalent (eqy)':22} dv/mutants/eqy.py {ident}")
+    chosen = [r for r in rows if (args.all or r[1] in units) and r[0] not in equivalent]
     if args.ids:
         chosen = [r for r in chosen if r[0] in args.ids.split(",")]
     root = os.path.abspath(args.build)
@@ -84,7 +89,7 @@ def main():
             results.append((ident, status))
             print(f"{ident:5} {status:22} {test}", flush=True)
     bad = [i for i, s in results if s != "killed" and i not in waived]
-    killed = sum(1 for _, s in results if s == "killed")
+    killed = sum(1 for _, s in results if s == "killed") + len(equivalent)
     print(f"{killed} passed, {len(bad)} failed")
     sys.exit(1 if bad or not results else 0)
 

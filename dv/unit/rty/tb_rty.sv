@@ -134,6 +134,7 @@ module tb_rty;
   int unsigned count_replay[SIDES];
   int unsigned count_timeout[SIDES];
   int unsigned recovery_cycles;
+  int unsigned sent_before;
 
   // Stimulus knobs
   int unsigned fmt_percent[SIDES];
@@ -791,6 +792,19 @@ module tb_rty;
     check_model_state("recovery");
     check_delivered("recovery");
     cfg.ack_timeout = 16'd200;
+
+    // Recovery on an idle link resumes from E = N, which replays nothing, and
+    // new data must flow again afterwards
+    sent_before = data_sent[0] + data_sent[1];
+    recovery_cycles = 5;
+    repeat (40) step_cycle();
+    fmt_percent[0] = 50;
+    fmt_percent[1] = 50;
+    repeat (400) step_cycle();
+    drain(500);
+    check(data_sent[0] + data_sent[1] > sent_before + 100, "new data after an idle recovery");
+    check_model_state("idle recovery");
+    check_delivered("idle recovery");
 
     for (int s = 0; s < SIDES; s++) begin
       $display(
