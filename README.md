@@ -75,6 +75,7 @@ The block is not yet complete: see Known issues.
 | `make unit UNIT=itg` | one unit testbench |
 | `make lint` | Verilator `-Wall` and slang on the behavioural and the SRAM-macro build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make synth` | Yosys synthesis and pre-placement timing on IHP SG13G2 through OpenROAD-flow-scripts (not run in CI, about 20 minutes) |
 | `make model` | the Murphi protocol models (needs `rumur`; not run in CI) |
 | `make mutants` | the mutation runs of the units listed in `dv/mutants/ci_units.txt` |
 
