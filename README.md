@@ -47,7 +47,6 @@ byte on the lanes. What works today:
 - AXI4 subordinate and manager read and write paths with bursts, IDs, 32
   transactions outstanding each way and SLVERR completion at link DOWN (writes
   are tested in the ports unit testbench only);
-- the message front end (not yet exercised by a top-level test);
 - the APB register file, parser table, counters, interrupt and the C header
   `sw/ura_regs.h`;
 - the VC scheduler with weighted round robin, absolute credit accounting and
@@ -60,10 +59,12 @@ byte on the lanes. What works today:
 - go-back-N retry with piggybacked ACKs, NAKs, ACK timeouts and a replay
   buffer in SRAM macros;
 - training, deskew of up to 3 cycles, CONFIG exchange, markers at fixed beat
-  positions and striping at 16 lanes;
+  positions and striping at 16 lanes; lane health, recovery, spare repair and
+  degrade to 8 and 4 lanes, tested in the lanes unit testbench only;
 - AXI4-Stream input and output front ends (compaction, chunking, repacking),
   tested in their own testbench and not yet connected to the top level.
 
+The message front end is connected to the top-level ports but not yet tested.
 The block is not yet complete: see Known issues.
 
 ## Using it
