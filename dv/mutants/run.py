@@ -19,13 +19,16 @@ TIMEOUT_S = 900
 
 
 def test_command(test, build):
+    """Returns the make command for a row's test and the binary that command builds."""
     kind, _, rest = test.partition(":")
     if kind == "unit":
         unit, _, seed = rest.partition(":")
-        return ["make", "unit", f"UNIT={unit}", f"SEED={seed or 1}", f"BUILD={build}"]
+        return (["make", "unit", f"UNIT={unit}", f"SEED={seed or 1}", f"BUILD={build}"],
+                os.path.join(build, "unit", unit, "Vtb_" + unit))
     if kind == "top":
         name, _, seed = rest.partition(":")
-        return ["make", "test-one", f"TEST={name}", f"SEED={seed or 1}", f"BUILD={build}"]
+        return (["make", "test-one", f"TEST={name}", f"SEED={seed or 1}", f"BUILD={build}"],
+                os.path.join(build, "tb", "Vtb_top"))
     raise ValueError(f"unknown test {test}")
 
 
@@ -49,14 +52,15 @@ def run_one(row, root):
     open(target, "w").write("\n".join(lines))
     if test == "-":
         return ident, "no test", test
+    command, binary = test_command(test, "build/mut")
     try:
-        proc = subprocess.run(test_command(test, "build/mut"), cwd=copy, stdout=subprocess.PIPE,
+        proc = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True, errors="replace", timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
         return ident, "time-out (no kill)", test
-    out = proc.stdout
-    open(os.path.join(copy, "run.log"), "w").write(out)
-    if "Verilator" in out and ("%Error" in out and "build.log" in out or "Exiting due to" in out):
+    open(os.path.join(copy, "run.log"), "w").write(proc.stdout)
+    # A mutant whose testbench did not build is no kill; the copy starts without a build folder
+    if not os.path.exists(os.path.join(copy, binary)):
         return ident, "build error (no kill)", test
     if proc.returncode != 0:
         return ident, "killed", test
