@@ -16,8 +16,10 @@ TB_F := dv/tb/tb.f
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 
 VL_COMMON := -Wall --top-module ura_top rtl/lint.vlt -f $(RTL_F)
+OPT_CFLAGS ?= -O1
 VL_SIM := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
-	-Wno-fatal -CFLAGS "-O2" -CFLAGS "-std=c++17"
+	--output-split 20000 --output-split-cfuncs 2000 \
+	-Wno-fatal -CFLAGS "$(OPT_CFLAGS)" -CFLAGS "-std=c++17"
 
 .PHONY: all lint elab test test-one regress units unit synth model mutants mutants-draw clean
 
@@ -36,7 +38,9 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # Top-level testbench
-$(BUILD)/tb/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(RTL_F) $(TB_F)
+TB_DEPS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv dv/sva/*.sv dv/tb/*)
+
+$(BUILD)/tb/Vtb_top: $(TB_DEPS)
 	mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/tb --top-module tb_top -o Vtb_top \
 		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || (tail -40 $(BUILD)/tb/build.log; exit 1)

@@ -45,9 +45,9 @@ def main():
     known = set()
     if os.path.exists(args.known):
         for line in open(args.known):
-            line = line.split("#")[0].strip()
-            if line:
-                known.add(line)
+            fields = line.split("#")[0].split()
+            if fields:
+                known.add(fields[0])
 
     jobs = []
     for unit in args.units.split():
@@ -60,10 +60,13 @@ def main():
             jobs.append((f"py_{script[:-3]} 0", [sys.executable, os.path.join("dv/py", script)]))
     for line in open(args.list):
         fields = line.split("#")[0].split()
-        if len(fields) == 2:
-            test, seed = fields
-            jobs.append((f"{test} {seed}", [args.bin, f"+TEST={test}", f"+SEED={seed}",
-                                            f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]))
+        if not fields:
+            continue
+        if len(fields) != 2 or not fields[1].isdigit():
+            sys.exit(f"{args.list}: cannot parse line: {line.strip()}")
+        test, seed = fields
+        jobs.append((f"{test} {seed}", [args.bin, f"+TEST={test}", f"+SEED={seed}",
+                                    f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]))
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:

@@ -44,9 +44,11 @@ def run_one(row, root):
             shutil.copy(item, copy)
     target = os.path.join(copy, path)
     lines = open(target).read().split("\n")
-    index = int(line) - 1
-    if index >= len(lines) or lines[index].strip() != old:
+    # Edits above a mutant's line move it, so the nearest line with the old text is taken
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if not matches:
         return ident, "line gone", test
+    index = min(matches, key=lambda i: abs(i - (int(line) - 1)))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     open(target, "w").write("\n".join(lines))
