@@ -1,7 +1,9 @@
 // Uranophane-D2D die-to-die link adapter
 module ura_top
   import ura_pkg::*;
-(
+#(
+    parameter ura_fmt_rom_pkg::fmt_set_e FORMAT = ura_fmt_rom_pkg::FMT_SET_DEFAULT
+) (
     input logic clk,
     input logic rst_n,
     // AXI4 subordinate
@@ -459,7 +461,9 @@ module ura_top
       .vc_csr_evt(vc_csr_evt)
   );
 
-  ura_fmt u_fmt (
+  ura_fmt #(
+      .FORMAT(FORMAT)
+  ) u_fmt (
       .clk(clk),
       .rst_n(rst_n),
       .vc_fmt_valid_t1(vc_fmt_valid_t1),

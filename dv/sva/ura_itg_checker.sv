@@ -82,10 +82,6 @@ module ura_itg_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (itg_rty_valid_r4 && !itg_rty_ok_r4) |-> (itg_csr_evt.uncorrectable != itg_csr_evt.crc_err));
 
-  a_spare_lanes_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    itg_csr_evt.lane_corrected[URA_NUM_PHY_LANES-1:URA_NUM_LANES] == '0);
-
   a_fec_off_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) (itg_rty_valid_r4 && $past(
       lan_all_fec_mode

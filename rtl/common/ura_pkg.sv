@@ -9,6 +9,7 @@ package ura_pkg;
   localparam int unsigned URA_FLIT_BYTES = 64;
   localparam int unsigned URA_FLIT_BITS = URA_FLIT_BYTES * 8;
   localparam int unsigned URA_FLIT_WORDS = URA_FLIT_BITS / URA_LANE_BITS;
+  localparam int unsigned URA_PHY_LANE_IDX_BITS = $clog2(URA_NUM_PHY_LANES);
   localparam int unsigned URA_HDR_BYTES = 2;
   localparam int unsigned URA_CRC_BYTES = 4;
   localparam int unsigned URA_FEC_BYTES = 6;
@@ -256,6 +257,8 @@ package ura_pkg;
     logic [URA_NUM_PHY_LANES-1:0]    rx_good_lanes;
     logic [URA_NUM_PHY_LANES-1:0]    rx_locked_lanes;
     logic                            rx_reversed;
+    // Physical receive lane of each flit word, for the per-lane counters
+    logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] rx_word_lane;
   } ura_lan_status_t;
 
   // Event pulses, counted by the register file
@@ -271,7 +274,7 @@ package ura_pkg;
     logic [URA_FEC_WAYS-1:0]         corrected;
     logic                            uncorrectable;
     logic                            crc_err;
-    logic [URA_NUM_PHY_LANES-1:0]    lane_corrected;
+    logic [URA_FLIT_WORDS-1:0]       word_corrected;
   } ura_itg_evt_t;
 
   typedef struct packed {

@@ -161,8 +161,8 @@ module ura_itg_rx
     evt_r3.corrected = corrected_r3;
     evt_r3.uncorrectable = |uncorrectable_r3;
     evt_r3.crc_err = !crc_good_r3 && !(|uncorrectable_r3);
-    for (int lane = 0; lane < int'(URA_NUM_LANES); lane++) begin
-      evt_r3.lane_corrected[lane] = |byte_fix_r3[lane*LANE_BYTES+:LANE_BYTES];
+    for (int word = 0; word < int'(URA_FLIT_WORDS); word++) begin
+      evt_r3.word_corrected[word] = |byte_fix_r3[word*LANE_BYTES+:LANE_BYTES];
     end
   end
 

@@ -194,7 +194,7 @@ module tb_itg;
               index = 3 * location + way;
               out[index*8+:8] ^= sum;
               evt.corrected[way] = 1'b1;
-              evt.lane_corrected[(index/4)%16] = 1'b1;
+              evt.word_corrected[index/4] = 1'b1;
             end else begin
               uncorrectable = 1'b1;
             end
@@ -385,7 +385,7 @@ module tb_itg;
           item  = queue_flit(add_error(clean, way, symbol, 8'(error)));
           check(
               item.ok && item.flit == clean && item.evt.corrected == 3'(1 << way)
-                && item.evt.lane_corrected == 18'(1 << ((3 * symbol + way) / 4)),
+                && item.evt.word_corrected == 16'(1 << ((3 * symbol + way) / 4)),
               "single error not corrected in model");
         end
       end
