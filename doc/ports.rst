@@ -120,10 +120,24 @@ response never reaches the scheduler.
 Stream and message ports
 ------------------------
 
-These front ends are not built yet. TREADY of the stream input and
-``msg_in_ready`` are held low, TVALID of the stream output and
-``msg_out_valid`` are held low, and the stream and message records are never
-valid.
+The stream input and output are ``ura_prt_strm_in`` and ``ura_prt_strm_out``,
+described in ``doc/stream.rst``. They sit between ``s_axis`` / ``m_axis`` and
+the stream records, take the FEC mode from ``lan_all_fec_mode`` for their
+chunk sizes, and report their drops to the register file.
+
+The message input is a two-entry register slice from ``msg_in`` to
+``prt_vc_msg_rec_t1``, and the output is another from ``vc_prt_msg_rec_r6`` to
+``msg_out``, so a message is on ``prt_vc_msg_valid_t1`` one cycle after its
+handshake and on ``msg_out_valid`` one cycle after its record. The depth of
+the message FIFO in each direction is the 16-entry receive queue of the far
+side plus these slices. When ``lan_all_down`` is high, the input slice is
+emptied, and ``msg_in_ready`` stays high so that messages offered while the
+link is down are taken and dropped. The output slice keeps the message on
+``msg_out_valid`` until it is taken and drops the one behind it.
+
+Every lost message adds one to MSG_DROPS. At most three are lost in a cycle
+(two in the input slice, or one there and one taken, and one behind
+``msg_out``).
 
 Register file
 -------------
@@ -235,8 +249,29 @@ counted after the clear.
      - RECOVERIES
      - ``lan_csr_evt.recovery``
 
-LANE_CORR[l] counts ``itg_csr_evt.lane_corrected[l]`` and LANE_MARKER_ERR[l]
-counts ``lan_csr_evt.marker_err[l]``.
+LANE_CORR[l] adds one for each bit of ``itg_csr_evt.word_corrected`` whose
+flit word ``lan_csr_status.rx_word_lane`` places on physical lane ``l``. The
+map is registered with the event, and the adds are wide enough for all 16
+words on one lane. LANE_MARKER_ERR[l] counts ``lan_csr_evt.marker_err[l]``.
+
+.. list-table:: Port drop counters
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Event
+   * - 0x110
+     - STRM_IN_DROPS
+     - ``strm_in_drops`` of the stream input, up to 2 a cycle
+   * - 0x114
+     - STRM_OUT_DROPS
+     - ``strm_out_drops`` of the stream output, up to 2 a cycle
+   * - 0x118
+     - STRM_TRUNC
+     - ``strm_out_trunc``
+   * - 0x11C
+     - MSG_DROPS
+     - messages lost by the message slices, up to 3 a cycle
 
 Parser table
 ~~~~~~~~~~~~
@@ -267,7 +302,14 @@ backpressure and interleaved IDs, for reads and writes on both sides. It
 fills all 32 read and all 32 write slots, takes the link down with reads and
 writes outstanding and while an AR and an AW wait on the manager, resets the
 unit in mid-traffic and offers an AR and an APB read in the first cycle after
-reset. W beats are offered before their AW to check that they wait. The bound
+reset. W beats are offered before their AW to check that they wait. Bursts
+use every type with legal lengths (a WRAP burst has 2, 4, 8 or 16 beats, and
+a few INCR bursts have 256) and sizes from 1 to 16 bytes with random strobes.
+Messages run in both directions with link-downs, and the testbench checks
+that the words arrive in order, that a gap follows only a link-down and that
+MSG_DROPS equals the messages lost. The bound
 checker ``ura_ports_checker`` adds the handshake stability, RLAST count,
-outstanding bounds, W-after-AW, APB and reset assertions.
+outstanding bounds, W-after-AW, APB and message stability assertions, and
+checks that every ready and valid is low in reset and in the first cycle
+after it. ``ura_strm_checker`` is bound into the stream front ends as well.
 

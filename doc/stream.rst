@@ -44,10 +44,10 @@ Ports
      - in
      - 1
      - link is DOWN
-   * - ``strm_in_drop``
+   * - ``strm_in_drops``
      - out
-     - 1
-     - high in every cycle in which stream data is dropped
+     - 2
+     - drop events of the cycle, counted in ``STRM_IN_DROPS``
 
 .. list-table:: ``ura_prt_strm_out``
    :header-rows: 1
@@ -76,6 +76,10 @@ Ports
      - out
      - 1
      - one-cycle pulse for every packet closed early by a link-down
+   * - ``strm_out_drops``
+     - out
+     - 2
+     - drop events of the cycle, counted in ``STRM_OUT_DROPS``
 
 Both modules take ``clk`` and ``rst_n``. No ready of either module is high
 while ``rst_n`` is low, and ``prt_vc_strm_ready_r6`` also stays low in the
@@ -132,6 +136,12 @@ from the FIFO when the ring, after this cycle's chunk, has room for a whole
 one (72 bytes for a packet's first beat, 64 otherwise), so the segment size
 stays out of the timing path. A third packet waits in the FIFO. The chunk kinds
 and their sizes follow the default slot layouts.
+
+Both directions use the same ring, ``ura_prt_strm_ring``. A write turns the
+incoming bytes (a segment of up to 72 here, a record of up to 57 at the
+output) to the write pointer through a rotator, so every ring byte has its
+own enable, and a read returns the bytes from the read pointer on. The users
+keep the pointers and fill levels.
 
 .. list-table:: Chunk kinds
    :header-rows: 1
@@ -253,14 +263,15 @@ Link-down
 their rings, FIFOs and packet tracking cleared.
 
 At the input, everything that was accepted but not yet taken by the scheduler
-is dropped, and ``strm_in_drop`` is high in the first DOWN cycle if anything
-was held. If a packet was open (a beat without ``tlast`` was accepted), we
-keep ``tready`` high and discard its beats up to and including ``tlast``,
-with ``strm_in_drop`` high for each one, even if the link comes back before
-that. Otherwise ``tready`` stays low while the link is DOWN. A beat accepted
-in the cycle that the link goes down is discarded in the same way. After
-DOWN, the next accepted beat always starts a new packet, with a fresh
-timestamp.
+is dropped, and ``strm_in_drops`` adds one in the first DOWN cycle if anything
+was held. While the link is DOWN, ``tready`` is high and every beat is taken
+and discarded, so a source that cannot stall loses nothing but the packets
+of the down time. If a packet was open (a beat without ``tlast`` was
+accepted), we also discard its beats up to and including ``tlast``, even if
+the link comes back before that. A beat accepted in the cycle that the link
+goes down is discarded in the same way. ``strm_in_drops`` adds one for each
+discarded beat. After DOWN, the next accepted beat always starts a new
+packet, with a fresh timestamp.
 
 At the output, records that arrive while the link is DOWN are taken and
 dropped. A packet that was open on ``m_axis`` (a beat without ``tlast`` has
@@ -268,7 +279,9 @@ been loaded into the output register) is closed with one extra beat: one
 zero data byte (``tkeep`` 1), ``tlast`` set and the packet's timestamp on
 ``tuser``. ``strm_out_trunc`` pulses when that beat is loaded. Buffered bytes
 of the open packet are not sent, and packets that had not started on
-``m_axis`` are dropped. A beat already waiting on ``m_axis_tvalid`` stays
+``m_axis`` are dropped. ``strm_out_drops`` adds one in the first DOWN cycle
+if records or bytes were held, and one for each record dropped (taken while
+DOWN, or continuing no open packet). A beat already waiting on ``m_axis_tvalid`` stays
 there until it is taken, as AXI4-Stream requires, and the closing beat
 follows it.
 
@@ -302,5 +315,6 @@ Around a link-down, a packet may be lost or truncated but never merged,
 repeated or reordered, and every packet that was not in flight must arrive
 exactly. The checker ``ura_strm_checker`` is bound into both modules. It
 checks AXI4-Stream stability on both sides, record stability, quiet outputs
-in reset, the chunk size and ``split`` rules at the input and the ``tkeep``
-rules at the output.
+in reset, the chunk size and ``split`` rules at the input, ``tready`` while
+the link is down, and the ``tkeep`` rules at the output. The drop counts of
+both modules must be nonzero by the end of the run.

@@ -44,6 +44,10 @@
 #define URA_RECOVERIES        0x07Cu
 #define URA_LANE_CORR(l)      (0x080u + 4u * (uint32_t)(l))
 #define URA_LANE_MARKER_ERR(l) (0x0C8u + 4u * (uint32_t)(l))
+#define URA_STRM_IN_DROPS     0x110u
+#define URA_STRM_OUT_DROPS    0x114u
+#define URA_STRM_TRUNC        0x118u
+#define URA_MSG_DROPS         0x11Cu
 
 #define URA_PRS_CTRL(i)       (0x800u + 0x40u * (uint32_t)(i))
 #define URA_PRS_FIELD(i, f)   (0x804u + 0x40u * (uint32_t)(i) + 4u * (uint32_t)(f))

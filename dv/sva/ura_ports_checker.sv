@@ -47,8 +47,11 @@ module ura_ports_checker
     input logic m_axi_wready,
     input logic s_axis_tready,
     input logic m_axis_tvalid,
+    input logic msg_in_valid,
     input logic msg_in_ready,
     input logic msg_out_valid,
+    input logic msg_out_ready,
+    input logic [URA_MSG_BITS-1:0] msg_out_data,
     input logic apb_psel,
     input logic apb_penable,
     input logic apb_pready,
@@ -73,6 +76,12 @@ module ura_ports_checker
     input logic prt_vc_aw_ready_r6,
     input logic prt_vc_w_ready_r6,
     input logic prt_vc_b_ready_r6,
+    input logic prt_vc_strm_valid_t1,
+    input logic prt_vc_strm_ready_r6,
+    input logic prt_vc_msg_valid_t1,
+    input ura_msg_rec_t prt_vc_msg_rec_t1,
+    input logic vc_prt_msg_ready_t1,
+    input logic prt_vc_msg_ready_r6,
     input logic prt_lan_fatal,
     input logic lan_all_down
 );
@@ -297,16 +306,43 @@ module ura_ports_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     apb_psel && !apb_penable |=> apb_psel && apb_penable);
 
-  // Nothing is taken or offered in reset
+  // Messages
+  a_msg_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_out_valid && !msg_out_ready |=> msg_out_valid && $stable(
+      msg_out_data
+  ));
+
+  a_vc_msg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
+    prt_vc_msg_valid_t1 && !vc_prt_msg_ready_t1 |=> prt_vc_msg_valid_t1 && $stable(
+      prt_vc_msg_rec_t1
+  ));
+
+  // Messages offered while the link is down are taken
+  a_msg_taken_when_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && lan_all_down && $past(
+      lan_all_down
+  ) |-> msg_in_ready);
+
+  // Nothing is taken or offered in reset, nor in the first cycle after it
+  logic quiet;
+
+  assign quiet = !s_axi_arready && !s_axi_awready && !s_axi_wready && !m_axi_rready
+      && !m_axi_bready && !s_axis_tready && !msg_in_ready && !apb_pready && !prt_vc_r_ready_r6
+      && !prt_vc_ar_ready_r6 && !s_axi_rvalid && !s_axi_bvalid && !m_axi_arvalid
+      && !m_axi_awvalid && !m_axi_wvalid && !m_axis_tvalid && !msg_out_valid
+      && !prt_vc_ar_valid_t1 && !prt_vc_r_valid_t1 && !prt_vc_aw_valid_t1 && !prt_vc_w_valid_t1
+      && !prt_vc_b_valid_t1 && !prt_vc_aw_ready_r6 && !prt_vc_w_ready_r6 && !prt_vc_b_ready_r6
+      && !prt_vc_strm_valid_t1 && !prt_vc_strm_ready_r6 && !prt_vc_msg_valid_t1
+      && !prt_vc_msg_ready_r6 && !prt_lan_fatal;
+
   a_reset_quiet :
-  assert property (@(posedge clk)
-    !rst_n |-> !s_axi_arready && !s_axi_awready && !s_axi_wready && !m_axi_rready && !m_axi_bready
-        && !s_axis_tready && !msg_in_ready && !apb_pready && !prt_vc_r_ready_r6
-        && !prt_vc_ar_ready_r6 && !s_axi_rvalid && !s_axi_bvalid && !m_axi_arvalid
-        && !m_axi_awvalid && !m_axi_wvalid && !m_axis_tvalid && !msg_out_valid
-        && !prt_vc_ar_valid_t1 && !prt_vc_r_valid_t1 && !prt_vc_aw_valid_t1 && !prt_vc_w_valid_t1
-        && !prt_vc_b_valid_t1 && !prt_vc_aw_ready_r6 && !prt_vc_w_ready_r6 && !prt_vc_b_ready_r6
-        && !prt_lan_fatal);
+  assert property (@(posedge clk) !rst_n |-> quiet);
+
+  a_first_cycle_quiet :
+  assert property (@(posedge clk) rst_n && !settled |-> quiet);
 
 endmodule
 

@@ -68,6 +68,15 @@ module ura_strm_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       rec_valid && rec.count != '0 && !(rec.eop && !rec.sop) |-> rec.count <= ctrl_bytes);
 
+    // Beats offered while the link is down are taken and dropped
+    a_taken_when_down :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(
+          rst_n
+      ) && $past(
+          lan_all_down
+      ) |-> axis_ready);
+
     a_split_only_with_sop :
     assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec.sop |-> rec.split == '0);
 

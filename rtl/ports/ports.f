@@ -9,4 +9,10 @@ rtl/ports/ura_prt_counters.sv
 rtl/ports/ura_prt_table.sv
 rtl/ports/ura_prt_regs.sv
 rtl/ports/ura_prt_msg.sv
+rtl/ports/ura_prt_strm_pkg.sv
+rtl/ports/ura_prt_strm_compact.sv
+rtl/ports/ura_prt_strm_ring.sv
+rtl/ports/ura_prt_strm_chunk.sv
+rtl/ports/ura_prt_strm_in.sv
+rtl/ports/ura_prt_strm_out.sv
 rtl/ports/ura_ports.sv

@@ -188,6 +188,12 @@ module ura_ports
     input ura_fmt_evt_t fmt_csr_evt
 );
 
+  // Drop events of the stream and message front ends, counted by the register file
+  logic [1:0] strm_in_drops;
+  logic [1:0] strm_out_drops;
+  logic strm_out_trunc;
+  logic [1:0] msg_drops;
+
   // AXI4 subordinate, read path
   ura_prt_sub_read u_sub_read (
       .clk(clk),
@@ -272,7 +278,11 @@ module ura_ports
       .itg_csr_evt(itg_csr_evt),
       .rty_csr_evt(rty_csr_evt),
       .prs_csr_evt(prs_csr_evt),
-      .vc_csr_evt(vc_csr_evt)
+      .vc_csr_evt(vc_csr_evt),
+      .strm_in_drops(strm_in_drops),
+      .strm_out_drops(strm_out_drops),
+      .strm_out_trunc(strm_out_trunc),
+      .msg_drops(msg_drops)
   );
 
   // AXI4 subordinate, write path
@@ -365,27 +375,50 @@ module ura_ports
       .vc_prt_msg_valid_r6(vc_prt_msg_valid_r6),
       .vc_prt_msg_rec_r6(vc_prt_msg_rec_r6),
       .prt_vc_msg_ready_r6(prt_vc_msg_ready_r6),
-      .lan_all_down(lan_all_down)
+      .lan_all_down(lan_all_down),
+      .msg_drops(msg_drops)
   );
 
-  // Stream ports, held idle
-  assign s_axis_tready = 1'b0;
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tdata = '0;
-  assign m_axis_tkeep = '0;
-  assign m_axis_tlast = 1'b0;
-  assign m_axis_tuser = '0;
-  assign prt_vc_strm_valid_t1 = 1'b0;
-  assign prt_vc_strm_rec_t1 = '0;
-  assign prt_vc_strm_ready_r6 = 1'b0;
+  // Stream input
+  ura_prt_strm_in u_strm_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tkeep(s_axis_tkeep),
+      .s_axis_tlast(s_axis_tlast),
+      .s_axis_tuser(s_axis_tuser),
+      .prt_vc_strm_valid_t1(prt_vc_strm_valid_t1),
+      .prt_vc_strm_rec_t1(prt_vc_strm_rec_t1),
+      .vc_prt_strm_ready_t1(vc_prt_strm_ready_t1),
+      .lan_all_fec_mode(lan_all_fec_mode),
+      .lan_all_down(lan_all_down),
+      .strm_in_drops(strm_in_drops)
+  );
 
-  // Inputs of the idle stream channel
-  /* verilator lint_off UNUSEDSIGNAL */  // the stream ports have no front end yet
+  // Stream output
+  ura_prt_strm_out u_strm_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vc_prt_strm_valid_r6(vc_prt_strm_valid_r6),
+      .vc_prt_strm_rec_r6(vc_prt_strm_rec_r6),
+      .prt_vc_strm_ready_r6(prt_vc_strm_ready_r6),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .lan_all_fec_mode(lan_all_fec_mode),
+      .lan_all_down(lan_all_down),
+      .strm_out_trunc(strm_out_trunc),
+      .strm_out_drops(strm_out_drops)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the protection bits and formatter events are not used
   logic unused_inputs;
-  assign unused_inputs = ^{s_axis_tvalid, s_axis_tdata,
-      s_axis_tkeep, s_axis_tlast, s_axis_tuser, m_axis_tready,
-      apb_pprot, vc_prt_strm_ready_t1, vc_prt_strm_valid_r6, vc_prt_strm_rec_r6,
-      lan_all_fec_mode, fmt_csr_evt};
+  assign unused_inputs = ^{apb_pprot, fmt_csr_evt};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

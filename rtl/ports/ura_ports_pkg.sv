@@ -23,11 +23,12 @@ package ura_ports_pkg;
 
   localparam logic [URA_APB_DATA_BITS-1:0] URA_ID_VALUE = 32'h5552_4132;
 
-  // Counter bank, 16 link counters, then 18 lane corrections, then 18 lane marker errors
+  // Counter bank, 16 link counters, 18 lane corrections, 18 lane marker errors, 4 port drop counters
   localparam int unsigned URA_LINK_COUNTERS = 16;
-  localparam int unsigned URA_COUNTERS = URA_LINK_COUNTERS + 2 * URA_NUM_PHY_LANES;
+  localparam int unsigned URA_PORT_COUNTERS = 4;
+  localparam int unsigned URA_COUNTERS = URA_LINK_COUNTERS + 2 * URA_NUM_PHY_LANES + URA_PORT_COUNTERS;
   localparam int unsigned URA_COUNTER_INDEX_BITS = $clog2(URA_COUNTERS);
-  localparam int unsigned URA_COUNTER_ADD_BITS = 3;
+  localparam int unsigned URA_COUNTER_ADD_BITS = 5;
 
   localparam int unsigned URA_CNT_FLITS_SENT = 0;
   localparam int unsigned URA_CNT_FLITS_RCVD = 1;
@@ -45,6 +46,10 @@ package ura_ports_pkg;
   localparam int unsigned URA_CNT_RECOVERIES = 15;
   localparam int unsigned URA_CNT_LANE_CORR = URA_LINK_COUNTERS;
   localparam int unsigned URA_CNT_LANE_MARKER_ERR = URA_LINK_COUNTERS + URA_NUM_PHY_LANES;
+  localparam int unsigned URA_CNT_STRM_IN_DROPS = URA_LINK_COUNTERS + 2 * URA_NUM_PHY_LANES;
+  localparam int unsigned URA_CNT_STRM_OUT_DROPS = URA_CNT_STRM_IN_DROPS + 1;
+  localparam int unsigned URA_CNT_STRM_TRUNC = URA_CNT_STRM_IN_DROPS + 2;
+  localparam int unsigned URA_CNT_MSG_DROPS = URA_CNT_STRM_IN_DROPS + 3;
 
   // Interrupt bits
   localparam int unsigned URA_IRQ_BITS = 5;

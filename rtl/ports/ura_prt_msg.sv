@@ -1,4 +1,6 @@
-// Message front end: an input register toward the scheduler and an output register from the receive queue
+// Message front end: an input register toward the scheduler and an output register from the receive queue.
+// At link-down the input register is emptied and messages offered while the
+// link is down are taken and dropped, each one counted.
 module ura_prt_msg
   import ura_pkg::*;
 (
@@ -16,7 +18,8 @@ module ura_prt_msg
     input logic vc_prt_msg_valid_r6,
     input ura_msg_rec_t vc_prt_msg_rec_r6,
     output logic prt_vc_msg_ready_r6,
-    input logic lan_all_down
+    input logic lan_all_down,
+    output logic [1:0] msg_drops
 );
 
   logic [1:0] in_count;
@@ -28,7 +31,7 @@ module ura_prt_msg
   ) u_in_reg (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(1'b0),
+      .flush(lan_all_down),
       .in_valid(msg_in_valid),
       .in_ready(msg_in_ready),
       .in_data(msg_in_data),
@@ -56,7 +59,14 @@ module ura_prt_msg
       .count(out_count)
   );
 
-  logic unused_count;
-  assign unused_count = ^{in_count, out_count};
+  // Drops: messages held at link-down and messages taken while down. The
+  // message on msg_out stays, so only the spare entry of the output counts.
+  // A full register refuses a message, so at most three are lost in a cycle.
+  logic [1:0] in_lost;
+  logic [1:0] out_lost;
+
+  assign in_lost = in_count + 2'(msg_in_valid && msg_in_ready);
+  assign out_lost = 2'(out_count == 2'd2) + 2'(vc_prt_msg_valid_r6 && prt_vc_msg_ready_r6);
+  assign msg_drops = lan_all_down ? (in_lost + out_lost) : '0;
 
 endmodule

@@ -29,7 +29,11 @@ module ura_prt_regs
     input ura_itg_evt_t itg_csr_evt,
     input ura_rty_evt_t rty_csr_evt,
     input ura_prs_evt_t prs_csr_evt,
-    input ura_vc_evt_t vc_csr_evt
+    input ura_vc_evt_t vc_csr_evt,
+    input logic [1:0] strm_in_drops,
+    input logic [1:0] strm_out_drops,
+    input logic strm_out_trunc,
+    input logic [1:0] msg_drops
 );
 
   localparam int unsigned WORD_BITS = URA_APB_ADDR_BITS - 2;
@@ -88,6 +92,11 @@ module ura_prt_regs
   ura_rty_evt_t rty_evt_q;
   ura_prs_evt_t prs_evt_q;
   ura_vc_evt_t vc_evt_q;
+  logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] word_lane_q;
+  logic [1:0] strm_in_drops_q;
+  logic [1:0] strm_out_drops_q;
+  logic strm_out_trunc_q;
+  logic [1:0] msg_drops_q;
   logic [URA_COUNTERS-1:0][URA_COUNTER_ADD_BITS-1:0] count_add;
   logic [URA_COUNTERS-1:0] count_clear;
   logic [URA_COUNTERS-1:0][31:0] count_value;
@@ -251,6 +260,11 @@ module ura_prt_regs
       rty_evt_q <= '0;
       prs_evt_q <= '0;
       vc_evt_q <= '0;
+      word_lane_q <= '0;
+      strm_in_drops_q <= '0;
+      strm_out_drops_q <= '0;
+      strm_out_trunc_q <= 1'b0;
+      msg_drops_q <= '0;
       state_prev_q <= URA_LINK_DOWN;
     end else begin
       lan_evt_q <= lan_csr_evt;
@@ -258,6 +272,11 @@ module ura_prt_regs
       rty_evt_q <= rty_csr_evt;
       prs_evt_q <= prs_csr_evt;
       vc_evt_q <= vc_csr_evt;
+      word_lane_q <= lan_csr_status.rx_word_lane;
+      strm_in_drops_q <= strm_in_drops;
+      strm_out_drops_q <= strm_out_drops;
+      strm_out_trunc_q <= strm_out_trunc;
+      msg_drops_q <= msg_drops;
       state_prev_q <= lan_csr_status.state;
     end
   end
@@ -312,9 +331,21 @@ module ura_prt_regs
     count_add[URA_CNT_PROTOCOL_ERRORS] = protocol_errors;
     count_add[URA_CNT_RECOVERIES] = URA_COUNTER_ADD_BITS'(lan_evt_q.recovery);
     for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
-      count_add[URA_CNT_LANE_CORR+l] = URA_COUNTER_ADD_BITS'(itg_evt_q.lane_corrected[l]);
       count_add[URA_CNT_LANE_MARKER_ERR+l] = URA_COUNTER_ADD_BITS'(lan_evt_q.marker_err[l]);
     end
+
+    // Corrected words land on the physical lane that carried them. The adds
+    // are wide enough for all 16 words on one lane, whatever the map says.
+    for (int w = 0; w < URA_FLIT_WORDS; w++) begin
+      if (itg_evt_q.word_corrected[w]) begin
+        count_add[URA_CNT_LANE_CORR+int'(word_lane_q[w])] += URA_COUNTER_ADD_BITS'(1);
+      end
+    end
+
+    count_add[URA_CNT_STRM_IN_DROPS] = URA_COUNTER_ADD_BITS'(strm_in_drops_q);
+    count_add[URA_CNT_STRM_OUT_DROPS] = URA_COUNTER_ADD_BITS'(strm_out_drops_q);
+    count_add[URA_CNT_STRM_TRUNC] = URA_COUNTER_ADD_BITS'(strm_out_trunc_q);
+    count_add[URA_CNT_MSG_DROPS] = URA_COUNTER_ADD_BITS'(msg_drops_q);
   end
 
   for (genvar c = 0; c < URA_COUNTERS; c++) begin : g_clear

@@ -32,7 +32,6 @@ module ura_prt_strm_chunk
     logic [FILL-1:0] len;
   } packet_t;
 
-  logic [7:0] ring_q[BUF];
   logic [STRM_PTR_BITS-1:0] wr_ptr_q;
   logic [STRM_PTR_BITS-1:0] rd_ptr_q;
   logic [FILL-1:0] fill_q;
@@ -108,9 +107,11 @@ module ura_prt_strm_chunk
 
   assign emit = rec_valid && rec_ready;
 
+  logic [STRM_CHUNK_BYTES-1:0][7:0] ring_bytes;
+
   always_comb begin
     for (int k = 0; k < STRM_CHUNK_BYTES; k++) begin
-      chunk_bytes[k] = (k < 32'(take)) ? ring_q[rd_ptr_q+STRM_PTR_BITS'(k)] : 8'h00;
+      chunk_bytes[k] = (k < 32'(take)) ? ring_bytes[k] : 8'h00;
     end
     rec_d = '0;
     rec_d.data = chunk_bytes;
@@ -315,30 +316,19 @@ module ura_prt_strm_chunk
     end
   end
 
-  // Ring write through a rotator
-  logic [7:0] write_byte[BUF];
-  logic write_enable[BUF];
-
-  always_comb begin
-    logic [7:0] wide[BUF];
-    logic mask[BUF];
-    for (int k = 0; k < BUF; k++) begin
-      wide[k] = (k < STRM_SEG_BYTES) ? seg.data[8*(k%STRM_SEG_BYTES)+:8] : 8'h00;
-      mask[k] = (k < 32'(seg.count));
-    end
-    for (int j = 0; j < BUF; j++) begin
-      write_byte[j]   = wide[STRM_PTR_BITS'(j)-wr_ptr_q];
-      write_enable[j] = take_seg && mask[STRM_PTR_BITS'(j)-wr_ptr_q];
-    end
-  end
-
-  for (genvar j = 0; j < BUF; j++) begin : g_ring
-    always_ff @(posedge clk) begin
-      if (write_enable[j]) begin
-        ring_q[j] <= write_byte[j];
-      end
-    end
-  end
+  // Byte ring
+  ura_prt_strm_ring #(
+      .WRITE_BYTES(STRM_SEG_BYTES),
+      .READ_BYTES(STRM_CHUNK_BYTES)
+  ) u_ring (
+      .clk(clk),
+      .write_en(take_seg),
+      .write_ptr(wr_ptr_q),
+      .write_data(seg.data),
+      .write_count(seg.count),
+      .read_ptr(rd_ptr_q),
+      .read_data(ring_bytes)
+  );
 
   assign rec_valid = (kind != STRM_CHUNK_NONE) && !flush;
   assign rec = rec_d;

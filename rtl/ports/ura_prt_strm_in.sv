@@ -2,8 +2,9 @@
 // Accepted beats lose their null bytes in a four-stage compaction pipeline
 // and wait in a small FIFO, whose free entries we count as credits so that
 // TREADY is a flop and the pipeline never stalls. The chunker then cuts the
-// byte stream into records. At link-down everything inside is dropped, and
-// the rest of a packet that was open is taken and discarded up to its TLAST.
+// byte stream into records. At link-down everything inside is dropped, beats
+// are taken and dropped while the link is down, and the rest of a packet that
+// was open is taken and discarded up to its TLAST.
 module ura_prt_strm_in
   import ura_pkg::*;
   import ura_prt_strm_pkg::*;
@@ -21,7 +22,7 @@ module ura_prt_strm_in
     input logic vc_prt_strm_ready_t1,
     input ura_fec_e lan_all_fec_mode,
     input logic lan_all_down,
-    output logic strm_in_drop
+    output logic [1:0] strm_in_drops
 );
 
   localparam int unsigned SEG_FIFO_DEPTH = 8;
@@ -63,7 +64,7 @@ module ura_prt_strm_in
       credit_q <= CREDIT_BITS'(SEG_FIFO_DEPTH);
       seg_pop_q <= 1'b0;
     end else begin
-      tready_q <= discard_d || (!lan_all_down && (credit_d != '0));
+      tready_q <= lan_all_down || discard_d || (credit_d != '0);
       open_q <= open_d;
       discard_q <= discard_d;
       credit_q <= credit_d;
@@ -153,12 +154,12 @@ module ura_prt_strm_in
       .count(rec_count)
   );
 
-  // Drop events: data held at link-down, and every discarded beat
+  // Drop events: every discarded beat, and data held at link-down
   logic held;
 
   assign held = ((credit_q + CREDIT_BITS'(seg_pop_q)) != CREDIT_BITS'(SEG_FIFO_DEPTH)) || chunk_busy
       || (rec_count != '0);
-  assign strm_in_drop = (beat_take && !beat_keep) || (lan_all_down && held);
+  assign strm_in_drops = 2'(beat_take && !beat_keep) + 2'(lan_all_down && held);
 
   // The credits keep the FIFO from ever being full on a write
   logic unused_seg_fifo;

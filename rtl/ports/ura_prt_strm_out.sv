@@ -21,7 +21,8 @@ module ura_prt_strm_out
     output logic [URA_STRM_USER_BITS-1:0] m_axis_tuser,
     input ura_fec_e lan_all_fec_mode,
     input logic lan_all_down,
-    output logic strm_out_trunc
+    output logic strm_out_trunc,
+    output logic [1:0] strm_out_drops
 );
 
   localparam int unsigned BUF = STRM_BUF_BYTES;
@@ -149,7 +150,6 @@ module ura_prt_strm_out
   end
 
   // Ring state
-  logic [7:0] ring_q[BUF];
   logic [STRM_PTR_BITS-1:0] wr_ptr_q;
   logic [STRM_PTR_BITS-1:0] rd_ptr_q;
   logic [FILL-1:0] fill_q;
@@ -276,30 +276,21 @@ module ura_prt_strm_out
     end
   end
 
-  // Ring write through a rotator
-  logic [7:0] write_byte[BUF];
-  logic write_enable[BUF];
+  // Byte ring
+  logic [BEAT-1:0][7:0] ring_bytes;
 
-  always_comb begin
-    logic [7:0] wide[BUF];
-    logic mask[BUF];
-    for (int k = 0; k < BUF; k++) begin
-      wide[k] = (k < STRM_CHUNK_BYTES) ? unpack_q.data[8*(k%STRM_CHUNK_BYTES)+:8] : 8'h00;
-      mask[k] = (k < 32'(unpack_q.total_bytes));
-    end
-    for (int j = 0; j < BUF; j++) begin
-      write_byte[j]   = wide[STRM_PTR_BITS'(j)-wr_ptr_q];
-      write_enable[j] = write_ok && mask[STRM_PTR_BITS'(j)-wr_ptr_q];
-    end
-  end
-
-  for (genvar j = 0; j < BUF; j++) begin : g_ring
-    always_ff @(posedge clk) begin
-      if (write_enable[j]) begin
-        ring_q[j] <= write_byte[j];
-      end
-    end
-  end
+  ura_prt_strm_ring #(
+      .WRITE_BYTES(STRM_CHUNK_BYTES),
+      .READ_BYTES(BEAT)
+  ) u_ring (
+      .clk(clk),
+      .write_en(write_ok),
+      .write_ptr(wr_ptr_q),
+      .write_data(unpack_q.data),
+      .write_count(unpack_q.total_bytes),
+      .read_ptr(rd_ptr_q),
+      .read_data(ring_bytes)
+  );
 
   // Beat out of the ring
   logic [BEAT-1:0][7:0] beat_bytes;
@@ -308,7 +299,7 @@ module ura_prt_strm_out
   always_comb begin
     for (int k = 0; k < BEAT; k++) begin
       beat_keep[k]  = (k < 32'(take));
-      beat_bytes[k] = beat_keep[k] ? ring_q[rd_ptr_q+STRM_PTR_BITS'(k)] : 8'h00;
+      beat_bytes[k] = beat_keep[k] ? ring_bytes[k] : 8'h00;
     end
   end
 
@@ -353,7 +344,13 @@ module ura_prt_strm_out
   assign m_axis_tuser   = tuser_q;
   assign strm_out_trunc = close_load;
 
-  logic unused_rec_count;
-  assign unused_rec_count = ^rec_count;
+  // Drop events: data held at link-down, and every record taken and dropped
+  logic held;
+  logic rec_dropped;
+
+  assign held = (rec_count != '0) || unpack_valid_q || pkt_a_q.valid;
+  assign rec_dropped = (flush && vc_prt_strm_valid_r6 && prt_vc_strm_ready_r6)
+      || (!flush && unpack_take && orphan);
+  assign strm_out_drops = 2'(flush && held) + 2'(rec_dropped);
 
 endmodule

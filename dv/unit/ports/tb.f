@@ -1,4 +1,5 @@
 -f rtl/common/common.f
 -f rtl/ports/ports.f
 dv/sva/ura_ports_checker.sv
+dv/sva/ura_strm_checker.sv
 dv/unit/ports/tb_ports.sv

@@ -9,7 +9,7 @@ module tb_ports;
   localparam int unsigned TIMEOUT_CYCLES = 20000;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int unsigned NUM_COUNTERS = 52;
+  localparam int unsigned NUM_COUNTERS = 56;
 
   // Register offsets, written out again from the register map
   localparam logic [11:0] REG_ID = 12'h000;
@@ -268,14 +268,25 @@ module tb_ports;
   int unsigned mgr_delivered;
   int unsigned mgr_dropped;
 
+  // A legal burst length for the burst type: WRAP takes 2, 4, 8 or 16 beats,
+  // and a rare INCR burst takes the full 256
+  function automatic logic [7:0] random_len(input logic [1:0] burst, input int unsigned len_max);
+    if (burst == 2'd2) begin
+      return 8'((2 << ($urandom % 4)) - 1);
+    end else if (burst == 2'd1 && len_max >= 7 && ($urandom % 100) < 2) begin
+      return 8'd255;
+    end
+    return 8'($urandom % (len_max + 1));
+  endfunction
+
   function automatic ura_addr_rec_t random_ar(input int unsigned len_max);
     ura_addr_rec_t rec;
     rec = '0;
     rec.addr = {$urandom, $urandom & 32'hFFFF_FFF0};
     rec.attr.id = 8'($urandom % IDS_USED);
-    rec.attr.len = 8'($urandom % (len_max + 1));
-    rec.attr.size = 3'd4;
     rec.attr.burst = 2'($urandom % 3);
+    rec.attr.len = random_len(rec.attr.burst, len_max);
+    rec.attr.size = 3'($urandom % 5);
     rec.attr.lock = 1'($urandom);
     rec.attr.cache = 4'($urandom);
     rec.attr.prot = 3'($urandom);
@@ -565,6 +576,89 @@ module tb_ports;
     msg_in_valid  = 1'b0;
   endtask
 
+  //--------------------------------------------------------------------------
+  // Message agents: a source at msg_in, the scheduler on both record sides and
+  // a sink at msg_out. Messages carry running numbers, so a loss is a gap,
+  // and only messages sent before a link-down may be lost. The scheduler takes and
+  // drops records while the link is down, as the VC unit does.
+  //--------------------------------------------------------------------------
+
+  bit msg_traffic_on;
+  longint unsigned msg_in_next;
+  longint unsigned msg_in_taken;
+  longint unsigned msg_vc_taken;
+  longint unsigned msg_vc_expect;
+  longint unsigned msg_in_down_mark;
+  longint unsigned msg_rx_next;
+  longint unsigned msg_rx_sent;
+  longint unsigned msg_out_taken;
+  longint unsigned msg_out_expect;
+  longint unsigned msg_rx_down_mark;
+
+  task automatic msg_reset();
+    msg_in_next = 0;
+    msg_in_taken = 0;
+    msg_vc_taken = 0;
+    msg_vc_expect = 0;
+    msg_in_down_mark = 0;
+    msg_rx_next = 0;
+    msg_rx_sent = 0;
+    msg_out_taken = 0;
+    msg_out_expect = 0;
+    msg_rx_down_mark = 0;
+  endtask
+
+  function automatic logic [63:0] msg_word(input longint unsigned number);
+    return {32'hC0DE_0000 ^ 32'(number * 7), 32'(number)};
+  endfunction
+
+  task automatic msg_drive();
+    if (!(msg_in_valid && !msg_in_ready)) begin
+      msg_in_valid = msg_traffic_on && chance(60);
+      msg_in_data = msg_in_valid ? msg_word(msg_in_next) : 64'($urandom);
+    end
+    if (!(vc_prt_msg_valid_r6 && !prt_vc_msg_ready_r6)) begin
+      vc_prt_msg_valid_r6 = msg_traffic_on && !lan_all_down && chance(60);
+      vc_prt_msg_rec_r6.data = msg_word(msg_rx_next);
+    end
+    vc_prt_msg_ready_t1 = chance(ready_percent);
+    msg_out_ready = chance(ready_percent);
+  endtask
+
+  task automatic msg_sample();
+    longint unsigned number;
+    if (msg_in_valid && msg_in_ready) begin
+      msg_in_taken++;
+      msg_in_next++;
+    end
+    if (prt_vc_msg_valid_t1 && vc_prt_msg_ready_t1 && !lan_all_down) begin
+      number = longint'(prt_vc_msg_rec_t1.data[31:0]);
+      check(prt_vc_msg_rec_t1.data == msg_word(number), "message record data");
+      check(number >= msg_vc_expect && (number == msg_vc_expect || number <= msg_in_down_mark),
+            $sformatf("message record %0d, expected %0d", number, msg_vc_expect));
+      msg_vc_expect = number + 1;
+      msg_vc_taken++;
+    end
+    if (vc_prt_msg_valid_r6 && prt_vc_msg_ready_r6) begin
+      msg_rx_sent++;
+      msg_rx_next++;
+    end
+    if (msg_out_valid && msg_out_ready) begin
+      number = longint'(msg_out_data[31:0]);
+      check(msg_out_data == msg_word(number), "msg_out data");
+      check(number >= msg_out_expect && (number == msg_out_expect || number <= msg_rx_down_mark),
+            $sformatf("msg_out %0d, expected %0d", number, msg_out_expect));
+      msg_out_expect = number + 1;
+      msg_out_taken++;
+    end
+
+    // Only messages already sent when the link goes down may be lost
+    if (lan_all_down) begin
+      msg_in_down_mark = msg_in_next;
+      msg_rx_down_mark = msg_rx_next;
+    end
+  endtask
+
   bit agents_on;
 
   always @(negedge clk) begin
@@ -575,9 +669,11 @@ module tb_ports;
       end else begin
         agents_drive();
         wr_drive();
+        msg_drive();
         #1;
         agents_sample();
         wr_sample();
+        msg_sample();
       end
     end
   end
@@ -673,11 +769,17 @@ module tb_ports;
     vc_expect_b.delete();
   endtask
 
+  // Burst type and size of a write are drawn from its address bits
+  function automatic logic [1:0] write_burst(input logic [63:0] addr);
+    return 2'(int'(addr[37:36]) % 3);
+  endfunction
+
   function automatic write_t random_write();
     write_t write;
     write.id = 8'($urandom % IDS_USED);
     write.addr = {$urandom, $urandom & 32'hFFFF_FFF0};
-    write.len = $urandom % (wr_len_max + 1);
+    write.len = (wr_len_max > 3) ? int'(random_len(write_burst(write.addr), wr_len_max))
+        : $urandom % (wr_len_max + 1);
     write.beats = 0;
     write.aw_done = 1'b0;
     write.down_seen = 1'b0;
@@ -690,8 +792,8 @@ module tb_ports;
     rec.addr = write.addr;
     rec.attr.id = write.id;
     rec.attr.len = 8'(write.len);
-    rec.attr.size = 3'd4;
-    rec.attr.burst = 2'd1;
+    rec.attr.size = 3'(int'(write.addr[34:32]) % 5);
+    rec.attr.burst = write_burst(write.addr);
     rec.attr.cache = write.addr[7:4];
     rec.attr.qos = write.addr[11:8];
     return rec;
@@ -929,8 +1031,8 @@ module tb_ports;
         host_writes[host_aw_index].addr,
         host_writes[host_aw_index].id,
         8'(host_writes[host_aw_index].len),
-        3'd4,
-        2'd1
+        write_aw(host_writes[host_aw_index]).attr.size,
+        write_aw(host_writes[host_aw_index]).attr.burst
       };
       s_axi_awcache = host_writes[host_aw_index].addr[7:4];
       s_axi_awqos = host_writes[host_aw_index].addr[11:8];
@@ -1054,7 +1156,7 @@ module tb_ports;
       end else begin
         err = 1'b1;
       end
-    end else if (addr >= REG_COUNTERS && addr < 12'h110) begin
+    end else if (addr >= REG_COUNTERS && addr < 12'h120) begin
       data = model_count[word-16];
     end else if (word < 14) begin
       case (word)
@@ -1265,8 +1367,10 @@ module tb_ports;
           + vc_csr_evt.credit_overflow;
       model_count[14] += 32'(protocol);
       model_count[15] += 32'(lan_csr_evt.recovery);
+      for (int w = 0; w < 16; w++) begin
+        model_count[16+int'(lan_csr_status.rx_word_lane[w])] += 32'(itg_csr_evt.word_corrected[w]);
+      end
       for (int l = 0; l < 18; l++) begin
-        model_count[16+l] += 32'(itg_csr_evt.lane_corrected[l]);
         model_count[34+l] += 32'(lan_csr_evt.marker_err[l]);
       end
       if (protocol != 0) begin
@@ -1349,7 +1453,9 @@ module tb_ports;
           !s_axi_rvalid && !m_axi_arvalid && !prt_vc_ar_valid_t1 && !prt_vc_r_valid_t1 &&
             !s_axi_bvalid && !m_axi_awvalid && !m_axi_wvalid && !prt_vc_aw_valid_t1 &&
             !prt_vc_w_valid_t1 && !prt_vc_b_valid_t1 && !prt_vc_aw_ready_r6 &&
-            !prt_vc_w_ready_r6 && !prt_vc_b_ready_r6,
+            !prt_vc_w_ready_r6 && !prt_vc_b_ready_r6 && !m_axis_tvalid && !msg_out_valid &&
+            !prt_vc_strm_valid_t1 && !prt_vc_msg_valid_t1 && !prt_vc_strm_ready_r6 &&
+            !prt_vc_msg_ready_r6,
           "a valid is high in reset");
     end
     model_reset();
@@ -1398,11 +1504,21 @@ module tb_ports;
   endtask
 
   task automatic test_register_reset_values();
-    for (int a = 0; a < 12'h110; a += 4) reg_read_check(12'(a));
+    for (int a = 0; a < 12'h120; a += 4) reg_read_check(12'(a));
     for (int i = 0; i < 40; i++)
       reg_read_check(REG_PRS + 12'(($urandom % 32) * 64 + ($urandom % 16) * 4));
     reg_read_check(12'h7FC);
     check_outputs();
+  endtask
+
+  // Word to lane map as the lanes unit makes it: W distinct physical lanes, word w on lane w mod W
+  task automatic random_word_lanes();
+    int unsigned lanes[$];
+    int unsigned width;
+    for (int l = 0; l < 18; l++) lanes.push_back(l);
+    lanes.shuffle();
+    width = 16 >> ($urandom % 3);
+    for (int w = 0; w < 16; w++) lan_csr_status.rx_word_lane[w] = 5'(lanes[w%width]);
   endtask
 
   task automatic test_register_random(input int unsigned operations);
@@ -1420,6 +1536,7 @@ module tb_ports;
           lan_csr_status.rx_width = ura_width_e'($urandom % 3);
           lan_csr_status.fec_mode = ura_fec_e'($urandom % 2);
           lan_csr_status.rx_reversed = 1'($urandom);
+          random_word_lanes();
           set_state(chance(50) ? URA_LINK_DOWN : ura_link_state_e'($urandom % 6));
           @(negedge clk);
         end
@@ -1787,6 +1904,38 @@ module tb_ports;
           "responses of the held AR and AW dropped");
   endtask
 
+  // Messages both ways with link-downs, every loss counted in MSG_DROPS
+  task automatic test_messages(input int unsigned cycles);
+    int unsigned waited;
+    longint unsigned lost;
+    reg_write(REG_COUNTERS + 12'(55 * 4), '0);
+    msg_traffic_on = 1'b1;
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (chance(1)) begin
+        lan_all_down = 1'b1;
+        repeat (1 + $urandom % 20) @(negedge clk);
+        lan_all_down = 1'b0;
+      end
+    end
+    msg_traffic_on = 1'b0;
+    waited = 0;
+    while ((msg_in_valid || prt_vc_msg_valid_t1 || vc_prt_msg_valid_r6 || msg_out_valid)
+           && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    check(waited < 200, "message traffic did not drain");
+    lost = (msg_in_taken - msg_vc_taken) + (msg_rx_sent - msg_out_taken);
+    check(msg_vc_taken > cycles / 4 && msg_out_taken > cycles / 4, $sformatf(
+          "too few messages: %0d out, %0d in", msg_vc_taken, msg_out_taken));
+    check(lost > 0, "no message was lost at a link-down");
+    model_count[55] = 32'(lost);
+    reg_read_check(REG_COUNTERS + 12'(55 * 4));
+    $display("messages %0d and %0d delivered, %0d dropped", msg_vc_taken, msg_out_taken, lost);
+  endtask
+
   // Reset in mid-traffic, then a transfer in the first cycle after release
   task automatic test_reset_mid_traffic();
     logic [31:0] rdata;
@@ -1898,6 +2047,8 @@ module tb_ports;
     {lan_csr_evt, itg_csr_evt, rty_csr_evt, prs_csr_evt, vc_csr_evt, fmt_csr_evt} = '0;
     agents_reset();
     wr_reset();
+    msg_reset();
+    msg_traffic_on = 1'b0;
     #1 rst_n = 1'b0;
 
     // Reset from power-up
@@ -1928,6 +2079,7 @@ module tb_ports;
     run_traffic(6000, 1'b1);
     test_reset_mid_traffic();
     run_traffic(2000, 1'b1);
+    test_messages(4000);
 
     check(host_issued > 500 && mgr_delivered > 500, $sformatf(
           "too little traffic: %0d reads, %0d manager beats", host_issued, mgr_delivered));

@@ -2,6 +2,7 @@ rtl/common/ura_pkg.sv
 rtl/common/ura_fifo.sv
 rtl/ports/ura_prt_strm_pkg.sv
 rtl/ports/ura_prt_strm_compact.sv
+rtl/ports/ura_prt_strm_ring.sv
 rtl/ports/ura_prt_strm_chunk.sv
 rtl/ports/ura_prt_strm_in.sv
 rtl/ports/ura_prt_strm_out.sv

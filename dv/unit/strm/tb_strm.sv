@@ -43,7 +43,8 @@ module tb_strm;
   ura_fec_e fec_mode;
   logic down_in;
   logic down_out;
-  logic strm_in_drop;
+  logic [1:0] strm_in_drops;
+  logic [1:0] strm_out_drops;
   logic strm_out_trunc;
 
   ura_prt_strm_in u_in (
@@ -60,7 +61,7 @@ module tb_strm;
       .vc_prt_strm_ready_t1(in_rec_ready),
       .lan_all_fec_mode(fec_mode),
       .lan_all_down(down_in),
-      .strm_in_drop(strm_in_drop)
+      .strm_in_drops(strm_in_drops)
   );
 
   ura_prt_strm_out u_out (
@@ -77,7 +78,8 @@ module tb_strm;
       .m_axis_tuser(m_axis_tuser),
       .lan_all_fec_mode(fec_mode),
       .lan_all_down(down_out),
-      .strm_out_trunc(strm_out_trunc)
+      .strm_out_trunc(strm_out_trunc),
+      .strm_out_drops(strm_out_drops)
   );
 
   initial begin
@@ -395,6 +397,7 @@ module tb_strm;
   int ambiguous;
   int trunc_pulses;
   int drop_pulses;
+  int out_drop_pulses;
   longint unsigned last_rx_cycle;
 
   task automatic close_rx_packet();
@@ -439,7 +442,8 @@ module tb_strm;
       m_axis_tready <= 1'b0;
     end else begin
       if (strm_out_trunc) trunc_pulses++;
-      if (strm_in_drop) drop_pulses++;
+      drop_pulses += int'(strm_in_drops);
+      out_drop_pulses += int'(strm_out_drops);
       if (m_axis_tvalid && m_axis_tready) begin
         last_rx_cycle = cycle;
         if (!rx_open) begin
@@ -731,6 +735,7 @@ module tb_strm;
     ambiguous = 0;
     trunc_pulses = 0;
     drop_pulses = 0;
+    out_drop_pulses = 0;
     cur_open = 1'b0;
     rx_open = 1'b0;
     measure = 1'b0;
@@ -768,7 +773,8 @@ module tb_strm;
     end
 
     if (truncated == 0) fail("no packet was truncated by a link-down");
-    if (drop_pulses == 0) fail("no drop was counted");
+    if (drop_pulses == 0) fail("no drop was counted at the input");
+    if (out_drop_pulses == 0) fail("no drop was counted at the output");
     $display("PASS strm %0d checks", checks);
     $finish;
   end
