@@ -4,7 +4,7 @@ Formatter
 The formatter turns one dispatched record a cycle into a slot in the payload
 byte stream. A small sequencer runs microcode from a 256-word ROM, and every
 word drives a field unit and a bulk mover that write the slot straight into a
-window of two flit payloads. The retry unit takes the front flit of the window
+window of three flit payloads. The retry unit takes the front flit of the window
 whenever it has a flit slot to fill.
 
 Two ROM images are built into the RTL. The default set writes the slot layouts
@@ -484,38 +484,70 @@ faults, because the simulation build is run with ``-Wno-fatal``.
 Packing window
 --------------
 
-The window is one byte array of two payloads, the front flit at bytes 0 up to
-the payload length L and the back flit after it. A fill pointer marks the first
-free byte, and every byte past it is zero. A slot is placed at the fill pointer
-as it stands after this cycle's take, so a slot executed in the cycle where the
-front flit leaves goes to the new front flit. A slot that crosses byte L lands
-in both flits in the same cycle, and so does a field whose bits cross it.
+The window is one byte array of three payloads of length L (52 bytes with FEC
+on, 58 with FEC off) and 13 bytes more, the front flit at bytes 0 to L - 1 and
+the flits behind it after that. A fill pointer marks the first free byte, and
+every byte past it is zero. The flits behind the front are a backlog. On a
+saturated link they let a slot straddle around a credit block, so the block
+costs its 7 bytes, or at most 13 with padding, and never a flit slot.
 
-``fmt_rty_valid_t3`` is high when the front flit holds at least one slot byte
-and no multi-word program is still writing a slot that starts in it. A
+A slot is placed at the fill pointer. If the front flit leaves in the same
+cycle, everything moves down by L bytes. The one exception is a front flit that
+leaves part full. It takes nothing more, and the slot goes to byte 0 of the
+next flit, which it opens. A slot that crosses a flit boundary lands in both
+flits in the same cycle, and so does a field whose bits cross it.
+
+``fmt_rty_valid_t3`` is high when the window holds at least one byte and no
+multi-word program is still writing a slot that starts in the front flit. A
 multi-word program may open its slot in a front flit that is already valid,
 which then drops ``fmt_rty_valid_t3`` until the program ends. None of the
 current programs writes after its start word, so this case is kept for future
-microcode. When
-``rty_fmt_take_t3`` is high with it, the front flit leaves as it is, its unused
-tail reading as a NOP slot, and the back flit moves to the front. A take while
-valid is low has no effect. With FEC on, payload bytes 52 to 57 are driven to
-zero.
+microcode. When ``rty_fmt_take_t3`` is high with it, the front flit leaves as
+it is, its unused tail reading as a NOP slot. A take while valid is low has no
+effect. With FEC on, payload bytes 52 to 57 are driven to zero.
 
-A credit block is reserved where a flit is opened, that is where its first byte
-is written, if ``rty_fmt_credit_due`` is high at that moment. The slot then
-starts, or continues, at payload byte 7, and ``fmt_rty_credit_t3`` is high when
-that flit is at the front. Two conditions are added to avoid wasting space:
+Credit blocks
+~~~~~~~~~~~~~
 
-- No block is reserved while another reserved block is still in the window,
-  including a front flit leaving in the same cycle, because the retry unit
-  lowers ``rty_fmt_credit_due`` only after that flit has been sent.
-- No block is reserved if the slot being placed would then run past the back
-  flit. The block is reserved in a later flit instead.
+A block is reserved in the flit that a slot opens, if ``rty_fmt_credit_due`` is
+high in that cycle and no reserved block is still in the window. The flag of
+each flit travels with it, and ``fmt_rty_credit_t3`` is the flag of the front
+flit. A flit is opened in one of three ways:
 
-Note that a back flit opened before ``rty_fmt_credit_due`` rises carries no
-block, so the block can land one flit later than the flit that follows the
-rise.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - slot
+     - with a block reserved
+   * - starts at byte 0 of a flit
+     - the slot starts at byte 7
+   * - straddles into the flit, and its part there is at most L - 7 bytes
+     - the slot keeps its start, and its bytes past the boundary move up by
+       7 bytes around the block
+   * - straddles into the flit, and its part there is longer than L - 7 bytes
+     - the slot starts at byte 7 of the new flit, and the 1 to 6 bytes left at
+       the end of the old flit are NOP padding
+
+For example, with FEC on and a backlog of 20 bytes, a 52-byte middle chunk
+starts at byte 20 of the second flit in the window. With a block due it puts
+32 bytes there and the other 20 at bytes 7 to 26 of the third flit, which
+becomes a DATA_CREDIT flit. The backlog is now 27 bytes. At a backlog of 48
+bytes the chunk would need 55 bytes of the third flit, so it starts at byte 7
+of that flit and 4 bytes of padding end the second flit.
+
+A block is never held back for a slot that does not fit, so once
+``rty_fmt_credit_due`` is high the block goes into the next flit opened. While
+no block is waiting, the room check below keeps the fill within three flits,
+so at most three flits opened earlier are sent ahead of it. The
+``a_three_flits_without_block`` assertion in the unit checker holds the RTL to
+this, which the interface specification turns into the bound on DATA flits
+between blocks. The retry unit lowers ``rty_fmt_credit_due`` only after the
+block has been sent, and the rule that one block at a time waits in the window
+keeps a flit that is leaving from taking a second one.
+
+Room and hand-over
+~~~~~~~~~~~~~~~~~~
 
 ``fmt_vc_ready_t1`` is high when the sequencer can take a record next cycle,
 that is when no later word of a program is due, no branch target is being read
@@ -525,16 +557,32 @@ found for every ROM address at elaboration by following end flags and branch
 targets, and the entry table carries it with each entry word. It is 52 bytes
 for every stream program with FEC on. With FEC off it is 55 bytes for a short
 last chunk, 56 for a short full-control chunk and 58 for the others, and it is
-19 bytes or less for the AXI and message records. The room uses the fill pointer after this
-cycle's take, the length bound of the slot now executing and seven bytes for a
-possible credit block, and the take only selects between two precomputed
-results. A record whose program does not fit waits in the hold register, like
-one accepted in the cycle of a taken branch. With a take in every cycle,
-one-word programs and no credit block due, a record is accepted and started in
-every cycle. While a block is due and not yet reserved, back-to-back chunks of
-one payload wait a cycle. The flit sent in that cycle carries only the seven
-bytes that the block pushed out of the one before it. With a block every 16
-flits this costs about one cycle in 18 (see the measurements below).
+19 bytes or less for the AXI and message records.
+
+The room is counted from the fill pointer after this cycle's take, plus the
+length bound of the slot now executing and 13 bytes for a credit block and its
+padding, and it must hold the next slot even if no flit leaves in the next
+cycle. A record whose program does not fit waits in the hold register, like one
+accepted in the cycle of a taken branch. The 13 spare bytes of the window make
+the check exact enough that a record only waits when at least two full flits
+are left to send, so a saturated link never sends a flit that is not full,
+except for the padding ahead of a block.
+
+Timing
+~~~~~~
+
+The take is the last input to arrive, through the retry unit from the PHY
+ready. Every window result is therefore computed twice, once for a front flit
+that stays and once for one that leaves, and the take only selects. The
+placement itself is worked out before the take, in the coordinates of the
+window as it stands, with one shifter of the 65-byte slot image (the slot
+with room for a block gap) by the fill pointer. The flit that leaves is a
+constant shift of the result by L bytes. The room check likewise compares both
+outcomes with the fetched bound and picks one. From the take to a register
+there are two multiplexer levels in the window (the selection and the register
+enable) and, in the sequencer, one multiplexer for the room check and an
+AND-OR stage into ``exec_valid_q`` and ``hold_valid_q``. The hold address and the record registers load on the
+handshake alone, without waiting for the room check.
 
 Link down and errors
 --------------------
@@ -563,8 +611,9 @@ through the firmware calls above, which must give the slot's length and rebuild
 the record (for a stream chunk, the bytes the slot carries). Like the stream
 front end, the testbench leaves chunk byte 56 of a first chunk at zero.
 
-Directed cases cover the latency of every kind, 300 cycles of one-word records
-and one flit a cycle, the longest slot of each chunk kind and a partial W slot
+Directed cases cover the latency of every kind, checked to the cycle against
+the program listings above (one cycle a word, two more for a taken branch),
+300 cycles of one-word records and one flit a cycle, the longest slot of each chunk kind and a partial W slot
 at every payload offset, slots running into a credit flit, link down and reset
 in mid-traffic with a record in the first cycle after each. The execute stage
 is also run alone with 20,000 random legal words against a model of the word
@@ -582,21 +631,43 @@ flits, as the retry unit does at its reset interval, and the records per cycle
 are printed but not checked. The unit checker asserts that a stream record
 issued straight from dispatch opens and ends its slot in the next cycle.
 
+The saturated stream case sends first and middle chunks only, so every slot is
+one payload long and the link, not the formatter, sets the pace. It takes a
+flit every cycle, every second or every fourth cycle, which covers the flit
+rates of every width at 0.512 and 2.048 Gb/s per lane. With a credit block due
+after every 16 flits, every flit handed over must be full. Padding is
+accepted only when fewer than 7 bytes of it are followed by a DATA_CREDIT flit
+whose first slot would not have fit around the block. The records refused must
+not exceed the bytes taken by blocks and padding (plus what the window can hold
+at the end of the run) when the take runs every cycle. In every case the testbench also checks that no slot
+spans more than two flits and that at most three flits without a block leave
+while a block is due.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
    * - run
      - result
-   * - unit testbench, seeds 1 to 16
+   * - unit testbench, seeds 1 to 3
      - pass
    * - chunk stream, take every cycle, no credit blocks, both sets and FEC
        modes
      - 1.000 records a cycle (about 810 records in as many cycles)
    * - chunk stream, credit block every 16 flits
-     - 0.943 to 0.945 records a cycle
-   * - ``verilator --lint-only -Wall`` and slang on the top level, and on
-       ``ura_fmt`` alone with each format set
+     - 1.000 records a cycle, against 0.943 to 0.945 when a block cost a
+       whole flit. Short last and full-control chunks leave the link some
+       spare room, so here the blocks cost no record
+   * - saturated stream, 800 full chunks, credit block every 16 flits, take
+       every cycle, both sets and FEC modes
+     - 0.993 records a cycle, 42 blocks and 10 to 15 bytes of padding. Every
+       flit full, and the slots fill 99.2% (FEC on) and 99.3% (FEC off) of
+       the payload
+   * - the same with a take every second or fourth cycle
+     - every flit full, slots fill 99.2% and 99.3% of the payload
+   * - flits without a block sent while a block was due
+     - at most 3
+   * - ``verilator --lint-only -Wall`` and slang on the top level
      - no formatter warnings
    * - ROM with a tail program length raised past the payload, or a last
        chunk header wider than its shortest slot
@@ -607,10 +678,11 @@ issued straight from dispatch opens and ends its slot in the next cycle.
      - unit testbench fails on slot bytes
    * - ROM with the FEC-on middle chunk made a two-word program
      - unit checker stops the testbench
-   * - Yosys generic synthesis of the unit with FEC on, ``ltp``
-     - 21,051 cells and a longest path of 42 cells, against 21,282 and 43
-       with the branching stream programs. With the FEC mode left as an
-       input, 21,995 cells and 47, against 21,422 and 48
+   * - Yosys generic synthesis of the unit with the FEC mode left as an
+       input, ``ltp -noff``
+     - 33,100 cells and a longest path of 45 cells (the execute word to the
+       window), against 21,995 cells and 47 with the two-flit window. The
+       three-flit window and its placement shifter account for the growth
    * - top-level tests ``read_single``, ``read_both_directions``,
        ``read_many_ids``, ``read_burst_lengths``, ``read_burst_types``,
        ``read_random_backpressure``, ``latency``, ``lane_rates``,

@@ -18,13 +18,22 @@ module ura_fmt_checker
     input logic exec_taken,
     input logic exec_start,
     input logic exec_end,
-    input logic slot_open
+    input logic slot_open,
+    input logic [7:0] window_fill,
+    input logic [3:0] window_credit
 );
 
   localparam int unsigned CREDIT_BITS = URA_CREDIT_BYTES * 8;
   localparam int unsigned FEC_PAYLOAD_BITS = URA_PAYLOAD_FEC_BYTES * 8;
   localparam int unsigned INFLIGHT_MAX = 2;
   localparam int unsigned SLOT_OPEN_MAX = 8;
+  localparam int unsigned WINDOW_FLITS = 3;
+  localparam int unsigned WINDOW_MARGIN = 2 * URA_CREDIT_BYTES - 1;
+
+  logic [7:0] payload_len;
+
+  assign payload_len = (lan_all_fec_mode == URA_FEC_SSC3) ? 8'(URA_PAYLOAD_FEC_BYTES) :
+      8'(URA_PAYLOAD_MAX_BYTES);
 
   logic handed;
   logic accept;
@@ -125,6 +134,19 @@ module ura_fmt_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fmt_rty_credit_t3 |-> fmt_rty_payload_t3[CREDIT_BITS-1:0] == '0);
 
+  // Window room. The credit lag bound of the specification rests on the
+  // fill staying within three flits while no block is waiting.
+  a_one_block_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(window_credit));
+
+  a_fill_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_fill <= 8'(WINDOW_FLITS) * payload_len + 8'(WINDOW_MARGIN));
+
+  a_three_flits_without_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_credit == '0 |-> window_fill <= 8'(WINDOW_FLITS) * payload_len);
+
   // Payload past a FEC-on flit stays zero
   a_fec_tail_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,5 +180,7 @@ bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
     .exec_taken(exec_taken),
     .exec_start(exec_start),
     .exec_end(exec_end),
-    .slot_open(pack_slot_open)
+    .slot_open(pack_slot_open),
+    .window_fill(u_pack.fill_q),
+    .window_credit(u_pack.credit_q)
 );

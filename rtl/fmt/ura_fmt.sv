@@ -2,7 +2,7 @@
 //
 // We pick the entry word of a dispatched record in t1 from its channel, its
 // chunk kind and the FEC mode, and run one word a cycle in t2, writing the
-// slot straight into the two-flit packing window. A taken branch annuls its
+// slot straight into the packing window. A taken branch annuls its
 // word and spends one bubble fetching the target. A record accepted in that
 // cycle, or one whose program would not fit the window, waits in the hold
 // register.
@@ -79,7 +79,6 @@ module ura_fmt
   logic                                 issue_hold;
   logic                                 issue_new;
   logic                                 accept;
-  logic             [FMT_FILL_BITS-1:0] pack_free;
   logic                                 fetch_fits;
   logic                                 to_hold;
   logic                                 pack_slot_open;
@@ -116,7 +115,6 @@ module ura_fmt
   // A program starts only when its longest slot fits, and an accepted record
   // that does not fit waits in the hold register
   assign fetch_bound = (seq_busy || hold_valid_q) ? BOUNDS[busy_pc] : entry_bound;
-  assign fetch_fits = fetch_bound <= pack_free;
 
   // Counts and lengths are worked out at fetch to keep the adds out of t2. A
   // new record's count is cut by every entry word in parallel, each word
@@ -155,23 +153,30 @@ module ura_fmt
       redirect_q <= 1'b0;
       redirect_pc_q <= '0;
       hold_valid_q <= 1'b0;
-      hold_pc_q <= '0;
     end else if (lan_all_down) begin
       exec_valid_q <= 1'b0;
       redirect_q <= 1'b0;
       redirect_pc_q <= '0;
       hold_valid_q <= 1'b0;
-      hold_pc_q <= '0;
     end else begin
       redirect_q <= exec_taken;
       redirect_pc_q <= exec_q.word.target;
       exec_valid_q <= !exec_taken && (redirect_q || exec_continues || issue_hold || issue_new);
       if (to_hold) begin
         hold_valid_q <= 1'b1;
-        hold_pc_q <= fetch_next.pc;
       end else if (issue_hold && !exec_taken) begin
         hold_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // The hold address and both record registers load without waiting for the
+  // room check, which depends on this cycle's take
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_pc_q <= '0;
+    end else if (accept) begin
+      hold_pc_q <= fetch_next.pc;
     end
   end
 
@@ -189,8 +194,8 @@ module ura_fmt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_rec_q <= '0;
-    end else if (!exec_taken && (issue_hold || issue_new)) begin
-      exec_rec_q <= issue_hold ? hold_rec_q : vc_fmt_rec_t1;
+    end else if (!exec_taken && !seq_busy && (hold_valid_q || accept)) begin
+      exec_rec_q <= hold_valid_q ? hold_rec_q : vc_fmt_rec_t1;
     end
   end
 
@@ -248,7 +253,8 @@ module ura_fmt
       .exec_slot_len(exec_slot_len),
       .exec_slot_image(exec_slot_image),
       .exec_len_bound(exec_len_bound),
-      .pack_free(pack_free),
+      .fetch_len_bound(fetch_bound),
+      .pack_fits(fetch_fits),
       .pack_slot_open(pack_slot_open),
       .pack_open_slot_len(open_slot_len),
       .pack_overflow(pack_overflow),

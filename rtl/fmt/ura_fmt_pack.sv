@@ -1,11 +1,10 @@
-// Formatter two-flit packing window
+// Formatter packing window
 //
-// We keep the front and back flit payloads as one byte window and place each
-// slot image at the fill point, after the front flit has left if it is taken
-// in the same cycle. A credit block is reserved by skipping seven bytes where
-// a flit is opened, at most one block waiting in the window, and only if the
-// slot still fits. The free count tells the sequencer how long a slot the
-// window can still take next cycle.
+// We keep three flit payloads and a small margin as one byte window, the front
+// flit at byte 0, and place each slot at the fill point. The flits behind the
+// front are a backlog, so a full chunk can straddle around a credit block
+// instead of waiting for the front to drain. Every result is worked out for
+// both outcomes of this cycle's take, and the take only selects between them.
 module ura_fmt_pack
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
@@ -20,7 +19,8 @@ module ura_fmt_pack
     input logic [FMT_FILL_BITS-1:0] exec_slot_len,
     input ura_payload_t exec_slot_image,
     input logic [FMT_FILL_BITS-1:0] exec_len_bound,
-    output logic [FMT_FILL_BITS-1:0] pack_free,
+    input logic [FMT_FILL_BITS-1:0] fetch_len_bound,
+    output logic pack_fits,
     output logic pack_slot_open,
     output logic [FMT_FILL_BITS-1:0] pack_open_slot_len,
     output logic pack_overflow,
@@ -37,62 +37,102 @@ module ura_fmt_pack
     input logic lan_all_down
 );
 
-  localparam int unsigned WINDOW_BYTES = 2 * URA_PAYLOAD_MAX_BYTES;
-  localparam int unsigned WINDOW_BITS = 8 * WINDOW_BYTES;
   localparam int unsigned SLOT_BYTES = URA_PAYLOAD_MAX_BYTES;
-  localparam logic [FMT_FILL_BITS-1:0] CREDIT_SKIP = FMT_FILL_BITS'(URA_CREDIT_BYTES);
+  localparam int unsigned GAPPED_BYTES = SLOT_BYTES + URA_CREDIT_BYTES;
+  localparam int unsigned FLITS = 3;
+  localparam int unsigned MARGIN_BYTES = 2 * URA_CREDIT_BYTES - 1;
+  localparam int unsigned WINDOW_BYTES = FLITS * URA_PAYLOAD_MAX_BYTES + MARGIN_BYTES;
+  localparam int unsigned POS_BITS = $clog2(WINDOW_BYTES + URA_PAYLOAD_MAX_BYTES + 1);
+  localparam int unsigned CREDIT_FLAGS = FLITS + 1;
 
-  typedef logic [FMT_FILL_BITS-1:0] fill_t;
-  typedef logic [WINDOW_BITS-1:0] window_t;
+  typedef logic [POS_BITS-1:0] pos_t;
+  typedef logic [8*WINDOW_BYTES-1:0] window_t;
+  typedef logic [8*GAPPED_BYTES-1:0] gapped_t;
 
-  window_t window_q;
-  window_t window_post;
-  window_t window_next;
-  window_t slot_shifted;
-  window_t slot_placed;
-  fill_t   fill_q;
-  fill_t   fill_post;
-  fill_t   fill_after_take;
-  fill_t   fill_next;
-  fill_t   payload_len;
-  fill_t   window_len;
-  fill_t   free_take;
-  fill_t   free_keep;
-  fill_t   start_pos;
-  fill_t   slot_pos;
-  fill_t   slot_base_q;
-  fill_t   slot_base_post;
-  fill_t   slot_len_q;
-  fill_t   credit_bound;
-  logic    [FMT_FILL_BITS:0] start_end;
-  logic    [FMT_FILL_BITS:0] slot_end;
-  logic    [FMT_FILL_BITS:0] overflow_end_q;
-  logic    overflow_check_q;
-  logic    credit_front_q;
-  logic    credit_back_q;
-  logic    credit_front_next;
-  logic    credit_back_next;
-  logic    slot_open_q;
-  logic    slot_skip_q;
-  logic    slot_skip;
-  logic    take;
-  logic    can_reserve;
-  logic    opens_at_start;
-  logic    reserve_start;
-  logic    crosses;
-  logic    reserve_cross;
-  logic    [FMT_FILL_BITS:0] used_take;
-  logic    [FMT_FILL_BITS:0] used_keep;
-  logic    place;
+  localparam pos_t CREDIT_SKIP = pos_t'(URA_CREDIT_BYTES);
+  localparam pos_t MARGIN = pos_t'(MARGIN_BYTES);
 
-  assign payload_len = (lan_all_fec_mode == URA_FEC_SSC3) ? fill_t'(URA_PAYLOAD_FEC_BYTES)
-                                                          : fill_t'(URA_PAYLOAD_MAX_BYTES);
-  assign window_len = (lan_all_fec_mode == URA_FEC_SSC3) ? fill_t'(2 * URA_PAYLOAD_FEC_BYTES)
-                                                         : fill_t'(2 * URA_PAYLOAD_MAX_BYTES);
+  window_t                    window_q;
+  window_t                    window_keep;
+  window_t                    window_shifted;
+  window_t                    window_fresh;
+  window_t                    window_next;
+  window_t                    slot_placed;
+  gapped_t                    slot_gapped;
+  pos_t                       fill_q;
+  pos_t                       fill_keep;
+  pos_t                       fill_take;
+  pos_t                       fill_next;
+  pos_t                       payload_len;
+  pos_t                       window_len;
+  pos_t                       boundary;
+  pos_t                       boundary_after;
+  pos_t                       boundary_before;
+  logic [FMT_FILL_BITS-1:0]   room;
+  pos_t                       fill_less;
+  pos_t                       end_plain;
+  pos_t                       end_block;
+  pos_t                       end_pad;
+  pos_t                       end_plain_less;
+  pos_t                       end_block_less;
+  pos_t                       end_pad_less;
+  pos_t                       start_pos;
+  pos_t                       start_end;
+  pos_t                       start_end_less;
+  pos_t                       place_pos;
+  pos_t                       slot_base_q;
+  pos_t                       slot_base_keep;
+  pos_t                       slot_base_next;
+  pos_t                       used_keep;
+  pos_t                       used_take;
+  pos_t                       slot_len;
+  pos_t                       fresh_len;
+  pos_t [FLITS+1:0]           flit_start;
+  logic [CREDIT_FLAGS-1:0]    credit_q;
+  logic [CREDIT_FLAGS-1:0]    credit_keep;
+  logic [CREDIT_FLAGS-1:0]    credit_take;
+  logic [CREDIT_FLAGS-1:0]    credit_next;
+  logic [CREDIT_FLAGS-1:0]    reserve_flag;
+  logic [FMT_FILL_BITS-1:0]   gap_at;
+  logic [FMT_FILL_BITS-1:0]   slot_gap_at_q;
+  logic [FMT_FILL_BITS-1:0]   slot_len_q;
+  logic [FLITS+1:0]           fill_below;
+  logic                       slot_open_q;
+  logic                       slot_gap_q;
+  logic                       slot_gap_next;
+  logic                       take;
+  logic                       fresh;
+  logic                       at_open;
+  logic                       crosses;
+  logic                       beside;
+  logic                       can_reserve;
+  logic                       reserve_open;
+  logic                       reserve_gap;
+  logic                       reserve_pad;
+  logic                       reserve_fresh;
+  logic                       gap;
+  logic                       place;
+  logic                       place_start;
+  logic                       fits_keep;
+  logic                       fits_take;
+  logic                       overflow_check_q;
+  logic                       overflow_q;
+
+  // Flit boundaries of the FEC mode
+  assign payload_len = (lan_all_fec_mode == URA_FEC_SSC3) ? pos_t'(URA_PAYLOAD_FEC_BYTES)
+                                                          : pos_t'(URA_PAYLOAD_MAX_BYTES);
+  assign window_len = (lan_all_fec_mode == URA_FEC_SSC3) ?
+      pos_t'(FLITS * URA_PAYLOAD_FEC_BYTES + MARGIN_BYTES) :
+      pos_t'(FLITS * URA_PAYLOAD_MAX_BYTES + MARGIN_BYTES);
+  for (genvar flit = 0; flit <= FLITS + 1; flit++) begin : g_flit_start
+    assign flit_start[flit] = (lan_all_fec_mode == URA_FEC_SSC3) ?
+        pos_t'(flit * URA_PAYLOAD_FEC_BYTES) : pos_t'(flit * URA_PAYLOAD_MAX_BYTES);
+    assign fill_below[flit] = fill_q < flit_start[flit];
+  end
 
   // Front flit to retry
   assign fmt_rty_valid_t3 = (fill_q != '0) && !(slot_open_q && slot_base_q < payload_len);
-  assign fmt_rty_credit_t3 = credit_front_q;
+  assign fmt_rty_credit_t3 = credit_q[0];
   always_comb begin
     for (int byte_index = 0; byte_index < SLOT_BYTES; byte_index++) begin
       fmt_rty_payload_t3[8*byte_index+:8] =
@@ -100,100 +140,140 @@ module ura_fmt_pack
     end
   end
 
-  // Take
   assign take = rty_fmt_take_t3 && fmt_rty_valid_t3;
-  assign fill_after_take = (fill_q > payload_len) ? fill_q - payload_len : '0;
-  assign fill_post = take ? fill_after_take : fill_q;
+
+  // The slot that opens a flit carries its credit block. A slot that starts
+  // in one flit opens the next by crossing into it, and when its remainder and
+  // the block would run past that flit, it starts after the block instead and
+  // the bytes it leaves behind are padding.
   always_comb begin
-    if (!take) window_post = window_q;
-    else if (lan_all_fec_mode == URA_FEC_SSC3)
-      window_post = window_q >> (8 * URA_PAYLOAD_FEC_BYTES);
-    else window_post = window_q >> (8 * URA_PAYLOAD_MAX_BYTES);
+    at_open  = 1'b0;
+    boundary = flit_start[FLITS+1];
+    boundary_after = flit_start[FLITS+1] + payload_len;
+    boundary_before = flit_start[FLITS];
+    reserve_flag = '0;
+    for (int flit = FLITS; flit >= 0; flit--) begin
+      if (fill_q == flit_start[flit]) at_open = 1'b1;
+    end
+    for (int flit = FLITS; flit >= 1; flit--) begin
+      if (fill_below[flit]) begin
+        boundary = flit_start[flit];
+        boundary_after = flit_start[flit+1];
+        boundary_before = flit_start[flit-1];
+      end
+    end
+    for (int flit = 0; flit <= FLITS; flit++) begin
+      if (at_open && fill_q == flit_start[flit]) reserve_flag[flit] = 1'b1;
+      if (!at_open && boundary == flit_start[flit]) reserve_flag[flit] = 1'b1;
+    end
   end
-  assign slot_base_post = take ? slot_base_q - payload_len : slot_base_q;
 
-  // Credit reservation at flit open
-  assign can_reserve = rty_fmt_credit_due && !credit_front_q && !credit_back_q;
-  assign opens_at_start = (fill_post == '0) || (fill_post == payload_len);
-  assign reserve_start = can_reserve && opens_at_start &&
-      ({1'b0, fill_post} + CREDIT_SKIP + exec_slot_len <= {payload_len, 1'b0});
-  assign start_pos = reserve_start ? fill_post + CREDIT_SKIP : fill_post;
-  assign start_end = {1'b0, start_pos} + exec_slot_len;
-  assign crosses = (start_pos < payload_len) && (start_end > {1'b0, payload_len});
-  assign reserve_cross = can_reserve && !reserve_start && crosses &&
-      (start_end + CREDIT_SKIP <= {payload_len, 1'b0});
-  assign slot_end = reserve_cross ? start_end + CREDIT_SKIP : start_end;
-
-  // Placement
-  assign slot_pos = exec_start ? start_pos : slot_base_post;
-  assign slot_skip = exec_start ? reserve_cross : slot_skip_q;
-  assign place = exec_write && (exec_start || slot_open_q);
-  assign slot_shifted = window_t'(exec_slot_image) << (8 * slot_pos);
+  // Slot ends for every placement, worked out beside the choice between them
+  assign slot_len = pos_t'(exec_slot_len);
+  assign room = FMT_FILL_BITS'(boundary - fill_q);
+  assign fill_less = fill_q - payload_len;
+  assign end_plain = fill_q + slot_len;
+  assign end_block = fill_q + slot_len + CREDIT_SKIP;
+  assign end_pad = boundary + slot_len + CREDIT_SKIP;
+  assign end_plain_less = fill_less + slot_len;
+  assign end_block_less = fill_less + slot_len + CREDIT_SKIP;
+  assign end_pad_less = boundary_before + slot_len + CREDIT_SKIP;
+  assign crosses = !at_open && (end_plain > boundary);
+  assign beside = (end_block <= boundary_after);
+  assign can_reserve = rty_fmt_credit_due && (credit_q == '0);
+  assign reserve_open = can_reserve && at_open;
+  assign reserve_gap = can_reserve && crosses && beside;
+  assign reserve_pad = can_reserve && crosses && !beside;
 
   always_comb begin
-    for (int byte_index = 0; byte_index < WINDOW_BYTES; byte_index++) begin
-      if (!slot_skip || byte_index < int'(payload_len)) begin
-        slot_placed[8*byte_index+:8] = slot_shifted[8*byte_index+:8];
-      end else if (byte_index < int'(payload_len) + URA_CREDIT_BYTES) begin
-        slot_placed[8*byte_index+:8] = 8'h00;
+    if (reserve_open) start_pos = fill_q + CREDIT_SKIP;
+    else if (reserve_pad) start_pos = boundary + CREDIT_SKIP;
+    else start_pos = fill_q;
+  end
+  always_comb begin
+    if (reserve_open || reserve_gap) begin
+      start_end = end_block;
+      start_end_less = end_block_less;
+    end else if (reserve_pad) begin
+      start_end = end_pad;
+      start_end_less = end_pad_less;
+    end else begin
+      start_end = end_plain;
+      start_end_less = end_plain_less;
+    end
+  end
+
+  // Slot image with the credit gap opened where it crosses the boundary
+  assign place = exec_write && (exec_start || slot_open_q);
+  assign place_start = exec_write && exec_start;
+  assign gap = exec_start ? reserve_gap : slot_gap_q;
+  assign gap_at = exec_start ? room : slot_gap_at_q;
+  always_comb begin
+    for (int byte_index = 0; byte_index < GAPPED_BYTES; byte_index++) begin
+      if (!gap || byte_index < int'(gap_at)) begin
+        slot_gapped[8*byte_index+:8] =
+            (byte_index < SLOT_BYTES) ? exec_slot_image[8*byte_index+:8] : 8'h00;
+      end else if (byte_index < int'(gap_at) + URA_CREDIT_BYTES) begin
+        slot_gapped[8*byte_index+:8] = 8'h00;
       end else begin
-        slot_placed[8*byte_index+:8] = slot_shifted[8*(byte_index-URA_CREDIT_BYTES)+:8];
+        slot_gapped[8*byte_index+:8] = exec_slot_image[8*(byte_index-URA_CREDIT_BYTES)+:8];
       end
     end
   end
 
-  assign window_next = place ? window_post | slot_placed : window_post;
-  assign fill_next   = (place && exec_start) ? slot_end[FMT_FILL_BITS-1:0] : fill_post;
+  // Placement at the fill point, in the coordinates before the take
+  assign place_pos = exec_start ? start_pos : slot_base_q;
+  assign slot_placed = place ? window_t'(slot_gapped) << (8 * place_pos) : '0;
+  assign window_keep = window_q | slot_placed;
+  assign window_shifted = (lan_all_fec_mode == URA_FEC_SSC3) ?
+      window_keep >> (8 * URA_PAYLOAD_FEC_BYTES) : window_keep >> (8 * URA_PAYLOAD_MAX_BYTES);
 
-  always_comb begin
-    credit_front_next = take ? credit_back_q : credit_front_q;
-    credit_back_next  = take ? 1'b0 : credit_back_q;
-    if (place && exec_start) begin
-      if (reserve_start && fill_post == '0) credit_front_next = 1'b1;
-      if ((reserve_start && fill_post != '0) || reserve_cross) credit_back_next = 1'b1;
-    end
-  end
+  // A front flit that leaves part full takes nothing more, so the slot goes
+  // to the start of the next flit, which it opens
+  assign fresh = fill_below[1];
+  assign reserve_fresh = can_reserve && place_start;
+  assign window_fresh = !place_start ? '0 :
+      reserve_fresh ? window_t'(exec_slot_image) << (8 * URA_CREDIT_BYTES) :
+                      window_t'(exec_slot_image);
+  assign fresh_len = place_start ? slot_len + (reserve_fresh ? CREDIT_SKIP : '0) : '0;
 
-  // Overflow is checked a cycle late to keep it off the fill path
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overflow_check_q <= 1'b0;
-      overflow_end_q   <= '0;
-    end else begin
-      overflow_check_q <= place && exec_start && !lan_all_down;
-      overflow_end_q   <= slot_end;
-    end
-  end
+  // Both outcomes of the take
+  assign fill_keep = place_start ? start_end : fill_q;
+  assign fill_take = fresh ? fresh_len : place_start ? start_end_less : fill_less;
+  assign credit_keep = credit_q |
+      ((place_start && (reserve_open || reserve_gap || reserve_pad)) ? reserve_flag : '0);
+  assign credit_take = fresh ? CREDIT_FLAGS'(reserve_fresh) : credit_keep >> 1;
+  assign slot_base_keep = place_start ? start_pos : slot_base_q;
 
-  assign pack_overflow = overflow_check_q && (overflow_end_q > {payload_len, 1'b0});
-  assign pack_slot_open = slot_open_q;
-  assign pack_open_slot_len = slot_len_q;
+  assign window_next = take ? (fresh ? window_fresh : window_shifted) : window_keep;
+  assign fill_next = take ? fill_take : fill_keep;
+  assign credit_next = take ? credit_take : credit_keep;
+  assign slot_base_next = !take ? slot_base_keep :
+      fresh ? (reserve_fresh ? CREDIT_SKIP : '0) : slot_base_keep - payload_len;
+  assign slot_gap_next = place_start ? (reserve_gap && !(take && fresh)) : slot_gap_q;
 
-  // Free bytes for the next program, with the executing slot at its longest
-  assign credit_bound = can_reserve ? CREDIT_SKIP : '0;
-  assign used_keep = {1'b0, fill_q} + exec_len_bound + credit_bound;
-  assign used_take = {1'b0, fill_after_take} + exec_len_bound + credit_bound;
-  assign free_keep = (used_keep >= {1'b0, window_len}) ? '0 : window_len - used_keep[FMT_FILL_BITS-1:0];
-  assign free_take = (used_take >= {1'b0, window_len}) ? '0 : window_len - used_take[FMT_FILL_BITS-1:0];
-  assign pack_free = take ? free_take : free_keep;
+  // Room for the next program, with the executing slot at its longest and a
+  // credit block and its padding allowed for
+  assign used_keep = fill_q + pos_t'(exec_len_bound) + MARGIN;
+  assign used_take = (fresh ? '0 : fill_less) + pos_t'(exec_len_bound) + MARGIN;
+  assign fits_keep = (used_keep + pos_t'(fetch_len_bound) <= window_len);
+  assign fits_take = (used_take + pos_t'(fetch_len_bound) <= window_len);
+  assign pack_fits = take ? fits_take : fits_keep;
 
   // Window state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= '0;
       fill_q <= '0;
-      credit_front_q <= 1'b0;
-      credit_back_q <= 1'b0;
+      credit_q <= '0;
     end else if (lan_all_down) begin
       window_q <= '0;
       fill_q <= '0;
-      credit_front_q <= 1'b0;
-      credit_back_q <= 1'b0;
+      credit_q <= '0;
     end else if (take || place) begin
       window_q <= window_next;
       fill_q <= fill_next;
-      credit_front_q <= credit_front_next;
-      credit_back_q <= credit_back_next;
+      credit_q <= credit_next;
     end
   end
 
@@ -202,19 +282,38 @@ module ura_fmt_pack
     if (!rst_n) begin
       slot_open_q <= 1'b0;
       slot_base_q <= '0;
-      slot_len_q  <= '0;
-      slot_skip_q <= 1'b0;
+      slot_len_q <= '0;
+      slot_gap_q <= 1'b0;
+      slot_gap_at_q <= '0;
     end else if (lan_all_down) begin
       slot_open_q <= 1'b0;
       slot_base_q <= '0;
-      slot_len_q  <= '0;
-      slot_skip_q <= 1'b0;
+      slot_len_q <= '0;
+      slot_gap_q <= 1'b0;
+      slot_gap_at_q <= '0;
     end else if (place || take) begin
       slot_open_q <= place ? !exec_end : slot_open_q;
-      slot_base_q <= slot_pos;
-      slot_len_q  <= exec_start ? exec_slot_len : slot_len_q;
-      slot_skip_q <= slot_skip;
+      slot_base_q <= slot_base_next;
+      slot_len_q <= place_start ? exec_slot_len : slot_len_q;
+      slot_gap_q <= slot_gap_next;
+      slot_gap_at_q <= place_start ? room : slot_gap_at_q;
     end
   end
+
+  // The room check makes a placement past the window impossible. It is
+  // checked a cycle late to keep it off the fill path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_check_q <= 1'b0;
+      overflow_q <= 1'b0;
+    end else begin
+      overflow_check_q <= place_start && !(take && fresh) && !lan_all_down;
+      overflow_q <= (start_end > window_len);
+    end
+  end
+
+  assign pack_overflow = overflow_check_q && overflow_q;
+  assign pack_slot_open = slot_open_q;
+  assign pack_open_slot_len = slot_len_q;
 
 endmodule

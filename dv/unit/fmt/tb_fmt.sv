@@ -40,6 +40,10 @@ module tb_fmt;
   localparam int unsigned OFFSET_KINDS = 5;
   localparam int unsigned NUM_SETS = 2;
 
+  // Plain flits that may leave after credit is due, the flits the window has
+  // already opened ahead of the one that takes the block
+  localparam int unsigned CREDIT_LAG_MAX = 3;
+
   logic clk;
   logic rst_n;
   logic vc_fmt_valid_t1;
@@ -200,6 +204,14 @@ module tb_fmt;
   bit max_slot_offsets[NUM_SETS][2][OFFSET_KINDS][URA_PAYLOAD_MAX_BYTES];
   bit types_seen[NUM_SETS][16];
   bit one_slot_per_flit;
+
+  // Byte stream around credit blocks
+  bit full_flits;
+  int unsigned pad_pending;
+  int unsigned pad_flits;
+  int unsigned pad_bytes;
+  int unsigned due_run;
+  int unsigned due_run_worst;
 
   // Parser table model, filled through the firmware calls
   bit prs_valid[16];
@@ -684,8 +696,10 @@ module tb_fmt;
     int unsigned position;
     byte unsigned value;
     bit padding;
+    bit continued;
 
     length = payload_len(lan_all_fec_mode);
+    continued = (slot_left != 0);
     position = 0;
     padding = 1'b0;
     slots_in_flit = 0;
@@ -694,6 +708,17 @@ module tb_fmt;
     for (int unsigned index = length; index < URA_PAYLOAD_MAX_BYTES; index++) begin
       check(payload[8*index+:8] == 8'h00, "payload past the FEC-on flit end is not zero");
     end
+    // With records waiting, padding is only the few bytes a straddling slot
+    // leaves ahead of a credit block it could not share a flit with
+    if (pad_pending != 0) begin
+      check(credit && expected_lens.size() != 0 && pad_pending < URA_CREDIT_BYTES &&
+                expected_lens[0] > pad_pending &&
+                expected_lens[0] + URA_CREDIT_BYTES > length + pad_pending,
+            $sformatf("%0d padding bytes not followed by a credit flit that needs them",
+                      pad_pending));
+      pad_pending = 0;
+    end
+
     if (credit) begin
       credit_flits++;
       check(payload[0+:8*URA_CREDIT_BYTES] == '0, "credit block not zero");
@@ -708,6 +733,11 @@ module tb_fmt;
       end else if (slot_left == 0 && value[3:0] == 4'(URA_SLOT_NOP)) begin
         padding = 1'b1;
         check(value == 8'h00, $sformatf("padding byte %0d not zero", position));
+        if (full_flits) begin
+          pad_pending = length - position;
+          pad_flits++;
+          pad_bytes += pad_pending;
+        end
       end else begin
         if (slot_left == 0) begin
           if (expected_kinds.size() == 0) begin
@@ -723,9 +753,11 @@ module tb_fmt;
               slot_offset
               ));
         slot_left--;
+        if (continued && slot_left == 0) continued = 1'b0;
       end
       position++;
     end
+    check(!continued, $sformatf("slot of kind %0d spans more than two flits", slot_kind));
   endfunction
 
   // Monitor
@@ -737,6 +769,15 @@ module tb_fmt;
       if (fmt_rty_valid_t3 && rty_fmt_take_t3) begin
         take_flit(fmt_rty_payload_t3, fmt_rty_credit_t3);
         if (one_slot_per_flit) check(slots_in_flit == 1, "flit without exactly one slot");
+        if (rty_fmt_credit_due && !fmt_rty_credit_t3) begin
+          due_run++;
+          if (due_run > due_run_worst) due_run_worst = due_run;
+          check(due_run <= CREDIT_LAG_MAX, $sformatf(
+                "%0d plain flits handed over while credit was due", due_run));
+        end
+      end
+      if (!rty_fmt_credit_due || (fmt_rty_valid_t3 && rty_fmt_take_t3 && fmt_rty_credit_t3)) begin
+        due_run = 0;
       end
       if (vc_fmt_valid_t1 && fmt_vc_ready_t1) accepted++;
     end
@@ -814,10 +855,10 @@ module tb_fmt;
   int unsigned take_count;
   int unsigned credit_wait;
   logic take_q;
-  logic [6:0] fill_level;
+  logic [7:0] fill_level;
 
   assign fill_level = dense ? dut_dense.u_pack.fill_q : dut.u_pack.fill_q;
-  assign rty_fmt_take_t3 = (take_mode == TAKE_WHEN_FULL) ? (fill_level >= 7'(payload_len(
+  assign rty_fmt_take_t3 = (take_mode == TAKE_WHEN_FULL) ? (fill_level >= 8'(payload_len(
       lan_all_fec_mode
   ))) : take_q;
 
@@ -910,8 +951,23 @@ module tb_fmt;
     return kind inside {KIND_AR, KIND_AW, KIND_W_FULL, KIND_R, KIND_B, KIND_MSG};
   endfunction
 
+  // Cycles a program takes beyond one word, from the program listings: a
+  // word each, and a taken branch costs its word and one bubble
+  function automatic int unsigned program_extra(kind_e kind, int unsigned length);
+    if (is_strm(kind) || kind == KIND_R) return 0;
+    if (kind == KIND_W_PART) return 2;
+    if (!dense) return 0;
+    case (kind)
+      KIND_AR, KIND_AW: return (length == 9) ? 3 : 4;
+      KIND_B: return 2;
+      KIND_MSG: return (length == 5) ? 0 : 2;
+      default: return 0;
+    endcase
+  endfunction
+
   task automatic latency_case(kind_e kind);
     int unsigned wait_count;
+    int unsigned extra;
     take_mode = TAKE_NEVER;
     directed_kinds.push_back(kind);
     @(posedge clk);
@@ -919,16 +975,16 @@ module tb_fmt;
     @(posedge clk);
     check(!fmt_rty_valid_t3, "front valid one cycle after dispatch");
     @(posedge clk);
-    if (one_word(kind)) begin
-      check(fmt_rty_valid_t3, $sformatf("kind %0d not valid at t3", kind));
-    end else begin
-      wait_count = 0;
-      while (!fmt_rty_valid_t3 && wait_count < 8) begin
-        @(posedge clk);
-        wait_count++;
-      end
-      check(fmt_rty_valid_t3, $sformatf("kind %0d not valid within 8 cycles of t3", kind));
+    extra = program_extra(kind, expected_lens[$]);
+    wait_count = 0;
+    while (!fmt_rty_valid_t3 && wait_count < 8) begin
+      @(posedge clk);
+      wait_count++;
     end
+    check(fmt_rty_valid_t3 && wait_count == extra, $sformatf(
+          "set %0d kind %0d slot of %0d bytes valid %0d cycles after t3, expected %0d", dense,
+          kind, expected_lens[$], wait_count, extra));
+    if (one_word(kind)) check(extra == 0, "one-word program listed with extra cycles");
     take_mode = TAKE_ALWAYS;
     wait_cycles(3);
     check(expected_kinds.size() == 0, "latency slot not handed over");
@@ -1016,6 +1072,84 @@ module tb_fmt;
     if (interval == 0) begin
       check(stalled == 0, $sformatf("chunk stream stalled in %0d of %0d cycles", stalled, cycles));
       check(handed - handed_start == records, "chunk stream flits differ from records");
+    end
+    credit_model = 1'b0;
+    credit_interval = 0;
+    drain();
+  endtask
+
+  // Full chunks only, so the link is the bottleneck, taking a flit every
+  // period cycles. Every flit handed over must be full. With a take every
+  // cycle, the records refused must not exceed the bytes that blocks and
+  // their padding took.
+  task automatic strm_saturated_case(int unsigned packets, int unsigned interval,
+                                     int unsigned period);
+    int unsigned records;
+    int unsigned taken;
+    int unsigned offered;
+    int unsigned stalled;
+    int unsigned flits;
+    int unsigned blocks;
+    int unsigned handed_start;
+    int unsigned credit_start;
+    int unsigned pad_start;
+    int unsigned lost;
+    int unsigned capacity;
+    take_mode = (period == 1) ? TAKE_ALWAYS : TAKE_EVERY;
+    take_period = period;
+    credit_model = (interval != 0);
+    credit_interval = interval;
+    credit_run = 0;
+    stim_random = 1'b0;
+    wait_cycles(6);
+    records = 0;
+    for (int unsigned packet = 0; packet < packets; packet++) begin
+      directed_kinds.push_back(KIND_STRM_FIRST);
+      repeat (19) directed_kinds.push_back(KIND_STRM_MID);
+      records += 20;
+    end
+    handed_start = handed;
+    credit_start = credit_flits;
+    pad_start = pad_bytes;
+    taken = 0;
+    offered = 0;
+    stalled = 0;
+    @(posedge clk);
+    while (!vc_fmt_valid_t1) @(posedge clk);
+    full_flits = 1'b1;
+    one_slot_per_flit = (interval == 0);
+    while (taken < records) begin
+      if (vc_fmt_valid_t1) begin
+        offered++;
+        if (fmt_vc_ready_t1) taken++;
+        else stalled++;
+      end
+      @(posedge clk);
+    end
+    full_flits = 1'b0;
+    one_slot_per_flit = 1'b0;
+    wait_cycles(1);
+    pad_pending = 0;
+    flits = handed - handed_start;
+    blocks = credit_flits - credit_start;
+    lost = URA_CREDIT_BYTES * blocks + pad_bytes - pad_start;
+    capacity = flits * payload_len(lan_all_fec_mode);
+    $display(
+        "set %0d FEC mode %0d credit interval %0d take period %0d, full chunks: %0d records in %0d cycles, %0d blocks, %0d padding bytes, slots fill %0d.%03d of the payload",
+        dense, lan_all_fec_mode, interval, period, records, offered, blocks, pad_bytes - pad_start,
+        (capacity - lost) / capacity, (1000 * (capacity - lost) / capacity) % 1000);
+
+    // A refused record costs one payload of input, and the window can hold
+    // up to four flits at the end of the run
+    if (period == 1) begin
+      check(stalled * payload_len(lan_all_fec_mode) <= lost + 4 * payload_len(lan_all_fec_mode),
+            $sformatf("%0d records refused for %0d bytes of blocks and padding", stalled, lost));
+    end
+    if (interval == 0 && period == 1) begin
+      check(stalled == 0, $sformatf("chunk stream stalled in %0d of %0d cycles", stalled, offered));
+    end else begin
+      check(blocks * (interval + CREDIT_LAG_MAX + 1) >= flits - interval,
+            $sformatf("%0d blocks in %0d flits", blocks, flits));
     end
     credit_model = 1'b0;
     credit_interval = 0;
@@ -1317,6 +1451,10 @@ module tb_fmt;
       throughput_case(300);
       strm_throughput_case(40, 0);
       strm_throughput_case(40, 16);
+      strm_saturated_case(40, 0, 1);
+      strm_saturated_case(40, 16, 1);
+      strm_saturated_case(20, 16, 2);
+      strm_saturated_case(10, 16, 4);
 
       // Longest slots at every payload offset, no credit blocks
       credit_model = 1'b0;
@@ -1371,6 +1509,12 @@ module tb_fmt;
     take_count = 0;
     credit_wait = 0;
     one_slot_per_flit = 1'b0;
+    full_flits = 1'b0;
+    pad_pending = 0;
+    pad_flits = 0;
+    pad_bytes = 0;
+    due_run = 0;
+    due_run_worst = 0;
     first_access_pending = 1'b0;
     first_access_offered = 1'b0;
     stim_random = 1'b0;
@@ -1448,6 +1592,7 @@ module tb_fmt;
     end
     check(credit_straddles != 0, "no slot straddled into a credit flit");
     check(credit_flits != 0, "no credit flit");
+    check(pad_flits != 0, "no slot moved past padding to share a flit with a credit block");
     check(branch_slots != 0, "no branch path slot");
     check(long_chunks != 0, "no FEC-off chunk of 52 bytes or more");
     check(room_holds != 0, "no record held for window room");
@@ -1455,6 +1600,8 @@ module tb_fmt;
              slots_seen, handed, credit_flits, credit_straddles, branch_slots);
     $display("records rebuilt %0d, long FEC-off chunks %0d, held for room %0d", rebuilt,
              long_chunks, room_holds);
+    $display("padded ahead of a block %0d, most plain flits while credit was due %0d", pad_flits,
+             due_run_worst);
 
     if (errors == 0) begin
       $display("PASS fmt %0d checks", checks);
