@@ -59,7 +59,11 @@ The FIFO holds eight payloads of 464 bits plus the credit flag, in flops (3,720 
 Room is simply "fewer than eight entries" at the start of the cycle, so the retry unit can use it in r4 without a path through the parser.
 A full FIFO makes the retry unit drop and NAK the flit, and go-back-N brings it back later.
 The FIFO shows its two oldest entries (head and next) and can pop zero, one or two entries a cycle.
-The pop count is the last thing the framer decides, so the FIFO forms the pointer and count values for every pop count beforehand and the pop count only selects among them.
+
+The entries shift toward entry 0 on a pop, and a write lands at the first free entry after the pop, so head and next are always entries 0 and 1.
+The framer therefore reads them straight from flops.
+Reading them through pointers instead would take two 8-to-1 multiplexers of 465-bit words, and each pointer flop would drive about 1,000 select inputs.
+Each entry now has three candidates formed from registered state and the write (stay, move up by one, move up by two), and the pop count, which is the last thing the framer decides, only selects among them.
 
 Framing
 -------
@@ -70,7 +74,7 @@ We keep the flag instead of the position because the flit after a finished one m
 
 Every cycle the head payload (its first 52 or 58 bytes) is joined with the next payload, less its credit block, and shifted down to the slot position.
 This window of up to 116 bytes holds the current slot at bit 0, and a slot is at most one payload long, so it always fits.
-The low nibble of window byte 0 is the slot type.
+The slot type is the low nibble of window byte 0, but we pick it from the head payload with a separate 58-to-1 nibble multiplexer, because the slot always starts in the head and the table lookup should not wait for the wide shifter.
 
 .. list-table::
    :header-rows: 1
@@ -164,7 +168,7 @@ Protocol errors
    * - slot that would reach a third flit (for example a full-payload slot starting in the last six bytes of a flit followed by one with a credit block)
      - ``bad_length``
 
-A legal formatter never sends the last case, because its packing window is two flits.
+A legal formatter never sends the last case, because a slot that would run past the flit after a credit block is moved to start after that block.
 After an error the event pulses once, no record is sent for the slot, and the parser stops framing.
 The FIFO then fills and the retry unit NAKs further flits until ``lan_all_down`` clears the parser.
 
@@ -180,13 +184,18 @@ We keep it short in four ways.
 The head room, the room in both payloads and the position after the length base are formed from registered state and the table entry while the length field is still being shifted out, so only a 7-bit compare and a small adder follow the length field.
 The next payload's credit block is removed with a 2:1 mux, not a shifter.
 The padding lookahead flags every window byte whose type nibble is 0 and shifts the flags by ``LEN_BASE`` while the length field is being shifted out, so only a 128:1 bit select by the length field joins the loop.
-The FIFO selects precomputed pointers and counts by the pop count.
+The FIFO selects precomputed entry contents and counts by the pop count, and it has no read pointers.
 
 The field masks use the same split, so the slot end is added to a precomputed ``8 * LEN_BASE - OFFSET`` per field.
 
-Mapped to the SG13G2 cells by Yosys and ABC without placement, the unit has about 43,500 cells (0.72 mm²), and the longest register-to-register paths, this loop among them, are 35 cells long.
-It has not yet been timed after placement.
-The table select and the window bits have very high fanout, so buffering will add stages there, and that run decides whether the loop needs more precomputation.
+The next payload's strip select is the credit flag qualified by the next payload being present, so it is a gate output that synthesis buffers and not a flop driving 464 multiplexers.
+
+The whole-design synthesis before these changes showed the FIFO read pointers driving up to 1,004 loads each and the parser at -36 ns before buffering and +1.9 ns after (see the synthesis notes).
+Synthesized on its own (``make -C syn synth TOP=ura_prs``), the unit has 101,411 cells and 4,251 flops.
+With the high-fanout nets buffered it meets 64 MHz at the slow corner with 2.1 ns of slack, but as synthesized it misses by 7.6 ns.
+The FIFO pointers are gone from the worst paths, which now start at ``frame_start_r5``, whose select is folded into the window and type multiplexers.
+The next step is to keep the slot position itself in a flop, written with the start decision, and to take ``lan_all_fec_mode`` and the framing fields of the table (valid, state, length base, width and offset, 20 bits per entry) into local flops.
+Both only change while the link is down, so the copies are exact when slots arrive, and the buffered worst paths start at those ports.
 
 Verification
 ------------

@@ -78,10 +78,17 @@ The first cycle after a replay starts has no flit ready, and a NULL goes out if
 lanes asks for one. New data waits until the replay ends, which is what keeps
 reads and writes out of the same cycle.
 
-``rty_fmt_credit_due`` is high when ``credit_interval`` DATA flits have been
-sent since the last credit block, or when any channel's freed count has grown
-by a quarter of its queue depth since the last block sent. Replayed DATA flits
-count toward the interval. A ``credit_interval`` of 0 keeps the flag high.
+A replay always starts at a sequence number other than N, and N stays put while
+it runs. A replay with no flit held therefore always has a flit left to read,
+and the send of the flit read at N - 1 is what ends it. The replay state has no
+other way out, and the checker asserts the invariant instead.
+
+``rty_fmt_credit_due`` is high when any channel's freed count has grown by a
+quarter of its queue depth since the last block sent, or when
+``credit_interval`` new DATA flits have been taken from the formatter since
+the last block and some freed count differs from that block. Replayed flits
+and DATA_CREDIT flits do not count toward the interval, so a link whose counts
+stand still sends no blocks in DATA flits.
 
 Receive
 -------
@@ -321,4 +328,4 @@ traffic on slow lanes with FEC off, injected duplicates, lost and corrupted
 flits at every lane width, a lost flit recovered by the ACK timeout, a full
 window of duplicates, short timeouts against running replays, and recoveries
 in mid-traffic. ``dv/sva/ura_rty_checker.sv`` holds the window, pointer,
-accept, handshake and single-port assertions. Seeds 1 to 40 pass.
+accept, handshake, single-port and replay state assertions. Seeds 1 to 40 pass.

@@ -10,6 +10,8 @@ module ura_prs_checker
     input logic prs_rty_room_r4,
     input logic [URA_PRS_COUNT_BITS-1:0] fifo_count_r5,
     input logic [URA_PRS_POP_BITS-1:0] fifo_pop_r5,
+    input ura_prs_flit_t head_flit_r5,
+    input ura_prs_flit_t next_flit_r5,
     input logic frame_r5,
     input logic slot_nop_r5,
     input logic take_r5,
@@ -58,6 +60,20 @@ module ura_prs_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) lan_all_down |=> fifo_count_r5 == '0)
   else $error("payload FIFO not cleared by link down");
+
+  // Order through the shifting entries
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lan_all_down && fifo_pop_r5 == '0 && fifo_count_r5 != '0 |=> head_flit_r5 == $past(
+      head_flit_r5
+  ))
+  else $error("payload FIFO head changed without a pop");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lan_all_down && fifo_pop_r5 == URA_PRS_POP_BITS'(1) && fifo_count_r5 > URA_PRS_COUNT_BITS'(1)
+      |=> head_flit_r5 == $past(
+      next_flit_r5
+  ))
+  else $error("payload FIFO head after one pop is not the old next flit");
 
   // One slot per cycle
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -118,6 +134,8 @@ bind ura_prs ura_prs_checker u_ura_prs_checker (
     .prs_rty_room_r4(prs_rty_room_r4),
     .fifo_count_r5(fifo_count_r5),
     .fifo_pop_r5(fifo_pop_r5),
+    .head_flit_r5(head_flit_r5),
+    .next_flit_r5(next_flit_r5),
     .frame_r5(frame_r5),
     .slot_nop_r5(slot_nop_r5),
     .take_r5(take_r5),

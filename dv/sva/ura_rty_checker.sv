@@ -17,7 +17,10 @@ module ura_rty_checker
     input logic oldest_load_r4,
     input logic [URA_SEQ_BITS-1:0] oldest_next_r4,
     input logic replay_write_t3,
-    input logic replay_read_t3
+    input logic replay_read_t3,
+    input logic replay_active_q,
+    input logic held_valid_q,
+    input logic [URA_SEQ_BITS-1:0] read_seq_q
 );
 
   typedef logic [URA_SEQ_BITS-1:0] seq_t;
@@ -58,6 +61,18 @@ module ura_rty_checker
   a_replay_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(replay_write_t3 && replay_read_t3));
 
+  // Replay state. N is frozen while a replay runs, and a replay with no flit
+  // held always has one left to read, so the last send ends it.
+  a_replay_held_active :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid_q |-> replay_active_q);
+
+  a_replay_frozen_next :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_active_q |-> !rty_fmt_take_t3);
+
+  a_replay_flit_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_active_q && !held_valid_q |-> read_seq_q != next_seq_q);
+
 endmodule
 
 bind ura_rty ura_rty_checker u_rty_checker (
@@ -76,5 +91,8 @@ bind ura_rty ura_rty_checker u_rty_checker (
     .oldest_load_r4(oldest_load_r4),
     .oldest_next_r4(oldest_next_r4),
     .replay_write_t3(replay_write_t3),
-    .replay_read_t3(replay_read_t3)
+    .replay_read_t3(replay_read_t3),
+    .replay_active_q(replay_active_q),
+    .held_valid_q(held_valid_q),
+    .read_seq_q(read_seq_q)
 );

@@ -97,8 +97,13 @@ module ura_prs
   logic [URA_PRS_WINDOW_BITS-1:0] joined_bits_r5;
   logic [URA_PRS_REACH_BITS-1:0] window_bits_r5;
 
-  assign next_bits_r5 = next_flit_r5.credit ? (next_flit_r5.payload >> (URA_CREDIT_BYTES * 8))
-                                            : next_flit_r5.payload;
+  // The strip select is qualified with the next flit being present, which
+  // also keeps the credit flag flop from driving the whole word by itself.
+  logic next_strip_r5;
+
+  assign next_strip_r5 = next_flit_r5.credit && next_ready_r5;
+  assign next_bits_r5 = next_strip_r5 ? (next_flit_r5.payload >> (URA_CREDIT_BYTES * 8))
+                                      : next_flit_r5.payload;
 
   always_comb begin
     if (lan_all_fec_mode == URA_FEC_SSC3) begin
@@ -112,11 +117,17 @@ module ura_prs
 
   assign window_bits_r5 = URA_PRS_REACH_BITS'(joined_bits_r5 >> {slot_pos_r5, 3'b000});
 
-  // Table lookup
+  // Table lookup. The type nibble is picked from the head payload by its own
+  // narrow multiplexer, so the loop does not wait for the window shifter.
+  logic [URA_PAYLOAD_MAX_BYTES-1:0][URA_PRS_TYPE_BITS-1:0] head_types_r5;
   ura_slot_type_e slot_type_r5;
   ura_prs_entry_t entry_r5;
 
-  assign slot_type_r5 = ura_slot_type_e'(window_bits_r5[3:0]);
+  for (genvar byte_index = 0; byte_index < URA_PAYLOAD_MAX_BYTES; byte_index++) begin : g_type
+    assign head_types_r5[byte_index] = head_flit_r5.payload[8*byte_index+:URA_PRS_TYPE_BITS];
+  end
+
+  assign slot_type_r5 = ura_slot_type_e'(head_types_r5[slot_pos_r5]);
   assign entry_r5 = csr_prs_table[{frame_state_r5, slot_type_r5}];
 
   // Length field

@@ -15,74 +15,79 @@ module ura_prs_fifo
     output logic [URA_PRS_COUNT_BITS-1:0] count
 );
 
-  ura_prs_flit_t mem_q[URA_PRS_FIFO_DEPTH];
-  logic [URA_PRS_PTR_BITS-1:0] write_ptr_q;
-  logic [URA_PRS_PTR_BITS-1:0] read_ptr_q;
-  logic [URA_PRS_PTR_BITS-1:0] read_next_ptr_q;
-  logic [URA_PRS_PTR_BITS-1:0] read_ptr_next;
-  logic [URA_PRS_PTR_BITS-1:0] read_next_ptr_next;
+  // We shift the entries toward entry 0 instead of reading through pointers,
+  // so the framer sees the head and next flits straight from flops and no
+  // pointer register fans out to a word multiplexer. The pop count arrives
+  // late in the cycle, so every candidate is formed beforehand and the pop
+  // count only selects among them.
+
+  localparam int unsigned POP_OPTIONS = 3;
+
+  ura_prs_flit_t entry_q[URA_PRS_FIFO_DEPTH];
   logic [URA_PRS_COUNT_BITS-1:0] count_q;
   logic [URA_PRS_COUNT_BITS-1:0] count_pushed;
-  logic [URA_PRS_COUNT_BITS-1:0] count_next;
   logic push;
 
   // Room and reads from registered state only
   assign write_room = (count_q != URA_PRS_COUNT_BITS'(URA_PRS_FIFO_DEPTH));
   assign push = write_valid && write_room;
-  assign head_flit = mem_q[read_ptr_q];
-  assign next_flit = mem_q[read_next_ptr_q];
+  assign head_flit = entry_q[0];
+  assign next_flit = entry_q[1];
   assign count = count_q;
 
-  // The pop count arrives late in the cycle, so every outcome is formed
-  // beforehand and the pop count only selects one
-  assign count_pushed = count_q + URA_PRS_COUNT_BITS'(push);
+  // Candidate for each entry and pop count
+  ura_prs_flit_t candidate[POP_OPTIONS][URA_PRS_FIFO_DEPTH];
+  logic [URA_PRS_FIFO_DEPTH-1:0] write_here_stay;
 
-  always_comb begin
-    case (pop_count)
-      2'd1: begin
-        read_ptr_next = read_next_ptr_q;
-        read_next_ptr_next = read_next_ptr_q + 1'b1;
-        count_next = count_pushed - 1'b1;
+  for (genvar pop = 0; pop < POP_OPTIONS; pop++) begin : g_pop
+    for (genvar index = 0; index < URA_PRS_FIFO_DEPTH; index++) begin : g_entry
+      if (index + pop < URA_PRS_FIFO_DEPTH) begin : g_move
+        logic write_here;
+
+        assign write_here = push && (count_q == URA_PRS_COUNT_BITS'(index + pop));
+        assign candidate[pop][index] = write_here ? write_flit : entry_q[index+pop];
+        if (pop == 0) begin : g_stay
+          assign write_here_stay[index] = write_here;
+        end
+      end else begin : g_tail
+        // Nothing sits past the last entry, and a full FIFO takes no write
+        assign candidate[pop][index] = write_flit;
       end
-      2'd2: begin
-        read_ptr_next = read_next_ptr_q + 1'b1;
-        read_next_ptr_next = read_ptr_q + URA_PRS_PTR_BITS'(3);
-        count_next = count_pushed - URA_PRS_COUNT_BITS'(2);
-      end
-      default: begin
-        read_ptr_next = read_ptr_q;
-        read_next_ptr_next = read_next_ptr_q;
-        count_next = count_pushed;
-      end
-    endcase
+    end
   end
 
-  // Pointers and occupancy
+  // Occupancy
+  assign count_pushed = count_q + URA_PRS_COUNT_BITS'(push);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      read_next_ptr_q <= URA_PRS_PTR_BITS'(1);
       count_q <= '0;
     end else if (clear) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      read_next_ptr_q <= URA_PRS_PTR_BITS'(1);
       count_q <= '0;
     end else begin
-      if (push) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      read_ptr_q <= read_ptr_next;
-      read_next_ptr_q <= read_next_ptr_next;
-      count_q <= count_next;
+      count_q <= count_pushed - URA_PRS_COUNT_BITS'(pop_count);
     end
   end
 
   // Storage holds data only, so it needs no reset
-  always_ff @(posedge clk) begin
-    if (push && !clear) begin
-      mem_q[write_ptr_q] <= write_flit;
+  for (genvar index = 0; index < URA_PRS_FIFO_DEPTH; index++) begin : g_store
+    logic load;
+    ura_prs_flit_t load_flit;
+
+    assign load = (pop_count != '0) || write_here_stay[index];
+
+    always_comb begin
+      case (pop_count)
+        2'd1: load_flit = candidate[1][index];
+        2'd2: load_flit = candidate[2][index];
+        default: load_flit = candidate[0][index];
+      endcase
+    end
+
+    always_ff @(posedge clk) begin
+      if (load && !clear) begin
+        entry_q[index] <= load_flit;
+      end
     end
   end
 

@@ -4,11 +4,11 @@ package ura_prs_pkg;
 
   // Payload FIFO
   localparam int unsigned URA_PRS_FIFO_DEPTH = 8;
-  localparam int unsigned URA_PRS_PTR_BITS = $clog2(URA_PRS_FIFO_DEPTH);
   localparam int unsigned URA_PRS_COUNT_BITS = $clog2(URA_PRS_FIFO_DEPTH + 1);
   localparam int unsigned URA_PRS_POP_BITS = 2;
 
   // Framing arithmetic
+  localparam int unsigned URA_PRS_TYPE_BITS = $bits(ura_slot_type_e);
   localparam int unsigned URA_PRS_POS_BITS = $clog2(URA_PAYLOAD_MAX_BYTES + 1);
   localparam int unsigned URA_PRS_LEN_BASE_BITS = 6;
   localparam int unsigned URA_PRS_LEN_FIELD_BITS = 7;

@@ -214,8 +214,6 @@ module ura_rty
     end else if (replay_send_t3) begin
       held_valid_q <= 1'b0;
       replay_active_q <= (read_seq_q != next_seq_q);
-    end else if (replay_active_q && !held_valid_q && (read_seq_q == next_seq_q)) begin
-      replay_active_q <= 1'b0;
     end
   end
 
@@ -227,18 +225,22 @@ module ura_rty
   logic credit_sent_t3;
   logic data_sent_t3;
   logic [URA_NUM_CHAN-1:0] freed_grown;
+  logic [URA_NUM_CHAN-1:0] freed_moved;
 
+  // The interval counts new DATA flits only, replays and blocks aside
   assign credit_sent_t3 = send_t3 && credit_insert_t3;
-  assign data_sent_t3   = send_t3 && (tx_hdr_t3.flit_type == URA_FLIT_DATA);
+  assign data_sent_t3   = take_t3 && !fmt_rty_credit_t3;
 
   always_comb begin
     for (int c = 0; c < URA_NUM_CHAN; c++) begin
       freed_grown[c] = ((vc_rty_freed[c] - freed_sent_q[c]) >= CREDIT_QUARTER[c]);
+      freed_moved[c] = (vc_rty_freed[c] != freed_sent_q[c]);
     end
   end
 
-  assign rty_fmt_credit_due = (data_since_credit_q >= csr_all_cfg.credit_interval) ||
-      (|freed_grown);
+  // A block that repeats the last one is never due
+  assign rty_fmt_credit_due = (|freed_grown) ||
+      ((data_since_credit_q >= csr_all_cfg.credit_interval) && (|freed_moved));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -190,7 +190,7 @@ module tb_rty;
     end
   endfunction
 
-  // Credit due, from the freed counts and DATA flits since the last block
+  // Credit due, from the freed counts and new DATA flits since the last block
   function automatic logic model_credit_due(int s);
     int unsigned quarter[URA_NUM_CHAN];
     logic due;
@@ -203,9 +203,12 @@ module tb_rty;
         URA_DEPTH_STRM / 4,
         URA_DEPTH_MSG / 4
     };
-    due = (model_since_credit[s] >= cfg.credit_interval);
+    due = 1'b0;
     for (int c = 0; c < URA_NUM_CHAN; c++) begin
       if (seq_diff(freed[s][c], model_freed_sent[s][c]) >= quarter[c]) due = 1'b1;
+      if (model_since_credit[s] >= cfg.credit_interval && freed[s][c] != model_freed_sent[s][c]) begin
+        due = 1'b1;
+      end
     end
     return due;
   endfunction
@@ -275,9 +278,9 @@ module tb_rty;
     end
     check(payload == expected_payload, $sformatf("side %0d payload of type %0d", s, hdr.flit_type));
 
-    // Credit block bookkeeping
+    // Credit block bookkeeping; replays do not count toward the interval
     if (hdr.flit_type == URA_FLIT_DATA) begin
-      if (model_since_credit[s] < 31) model_since_credit[s]++;
+      if (expect_take && model_since_credit[s] < 31) model_since_credit[s]++;
     end else begin
       model_since_credit[s] = 0;
       model_freed_sent[s]   = freed[s];
@@ -667,7 +670,7 @@ module tb_rty;
     repeat (400) step_cycle();
     drain(2 * LATENCY + 4);
     check(data_sent[0] > 300 && data_rcvd[1] == data_sent[0], "one-way run past wrap");
-    check(credit_flits[0] > 10, "DATA_CREDIT on the interval");
+    check(credit_flits[0] == 0, "no DATA_CREDIT while the freed counts stand still");
     check_model_state("one-way");
     check_delivered("one-way");
 
