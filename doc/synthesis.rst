@@ -14,12 +14,17 @@ From the repository root::
 
    make -C syn synth
    make -C syn synth RTL_REV=HEAD
+   make -C syn synth TOP=ura_prs
 
 The first copies the working tree's ``rtl/`` into a scratch folder and
 synthesizes that copy, so edits made during the run cannot mix two versions of
 a file into one netlist. The second takes the RTL of a commit instead, which is
 what we use when the working tree is in the middle of an edit. The run takes
-about 21 minutes on 8 cores, of which the Yosys step takes 17.
+about 21 minutes on 8 cores, of which the Yosys step takes 17. The third
+synthesizes one unit on its own, read from ``rtl/common/common.f`` and the
+unit's own file list, with the same configuration and constraints. Every port
+of the unit then gets the 30% input or output delay, which is stricter than the
+unit sees inside ``ura_top`` wherever a port is driven by a flop.
 
 .. list-table::
    :header-rows: 1
@@ -28,11 +33,14 @@ about 21 minutes on 8 cores, of which the Yosys step takes 17.
    * - variable
      - default
      - meaning
+   * - ``TOP``
+     - ``ura_top``
+     - module to synthesize, ``ura_top`` or one unit (``ura_prs``)
    * - ``SYN_BUILD``
-     - ``build/syn``
+     - ``build/syn/$(TOP)``
      - flow work folder (results, logs, reports)
    * - ``SNAPSHOT``
-     - ``/tmp/ura_syn_snapshot``
+     - ``/tmp/ura_syn_snapshot_$(TOP)``
      - scratch copy of ``rtl/``
    * - ``RTL_REV``
      - empty
@@ -44,7 +52,8 @@ about 21 minutes on 8 cores, of which the Yosys step takes 17.
      - ``nproc``
      - threads given to the flow
 
-Reports are written to ``build/syn/reports/ihp-sg13g2/ura_top/base``.
+Reports are written to ``build/syn/ura_top/reports/ihp-sg13g2/ura_top/base``, and
+likewise for a unit.
 ``sta_summary.txt`` holds the tables of this page. ``synth_stat.txt`` is the
 Yosys cell count per unit, the ``*_setup_slow.rpt`` and ``*_hold_fast.rpt``
 files hold the full path reports, and ``sta_*_paths.txt`` lists every pin of
@@ -300,6 +309,41 @@ this size they will take more. Registering ``phy_tx_ready`` in the lanes unit,
 so that ``lan_rty_ready_t3`` comes from a register, removes the input delay
 from the first group. A register stage for the FIFO head and next words ahead
 of the r5 framer, with duplicated read pointers, shortens the second.
+
+Units on their own
+------------------
+
+The parser payload FIFO now shifts its entries toward the head, so the framer
+reads head and next from flops and no pointer drives the word multiplexers
+(see the parser notes). Only the parser has been synthesized on its own so far,
+by ``make -C syn synth TOP=ura_prs`` on the working tree with that FIFO change.
+``ura_rty``, ``ura_fmt`` and ``ura_lan`` have not been run on their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 12 19 19
+
+   * - unit
+     - cells
+     - area (um2)
+     - registers
+     - WNS as synthesized (ns)
+     - WNS buffered (ns)
+   * - ``ura_prs``
+     - 101,411
+     - 1,480,000
+     - 4,251
+     - -7.610
+     - 2.142
+
+All 4,251 parser endpoints fail as synthesized, and every one of the ten worst
+paths starts at ``frame_start_r5``. That flop selects between the start of the
+slot area and the framing position, and synthesis folds the select into the
+window and type multiplexers, so the flop drives them unbuffered. After
+buffering, the worst paths start at the ``lan_all_fec_mode`` port (30% input
+delay) and end at the FIFO entries, the record and the framing registers, 62 to
+64 cells and 22 to 24 levels deep. The parser does not yet meet timing without
+repair buffering.
 
 What was not run
 ----------------

@@ -1,11 +1,12 @@
-# Synthesis and pre-placement timing of ura_top on IHP SG13G2
+# Synthesis and pre-placement timing on IHP SG13G2, of ura_top or of one unit (TOP=ura_prs)
 
 FLOW_HOME ?= /opt/orfs/flow
 PDK_ROOT ?= /opt/pdk
 REPO := $(abspath ..)
 SYN_DIR := $(abspath .)
-SYN_BUILD ?= $(REPO)/build/syn
-SNAPSHOT ?= /tmp/ura_syn_snapshot
+TOP ?= ura_top
+SYN_BUILD ?= $(REPO)/build/syn/$(TOP)
+SNAPSHOT ?= /tmp/ura_syn_snapshot_$(TOP)
 RTL_REV ?=
 NUM_CORES ?= $(shell nproc)
 OPENROAD ?= openroad
@@ -14,6 +15,7 @@ OPENROAD ?= openroad
 export TMPDIR := /tmp
 export FLOW_HOME PDK_ROOT NUM_CORES
 export URA_SNAPSHOT := $(SNAPSHOT)
+export URA_TOP := $(TOP)
 export URA_SYN_BUILD := $(SYN_BUILD)
 
 DESIGN_CONFIG := $(SYN_DIR)/config.mk
@@ -21,8 +23,12 @@ include $(DESIGN_CONFIG)
 
 ORFS := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
 	WORK_HOME=$(SYN_BUILD)
-RESULTS := $(SYN_BUILD)/results/ihp-sg13g2/ura_top/base
-REPORTS := $(SYN_BUILD)/reports/ihp-sg13g2/ura_top/base
+RESULTS := $(SYN_BUILD)/results/ihp-sg13g2/$(TOP)/base
+REPORTS := $(SYN_BUILD)/reports/ihp-sg13g2/$(TOP)/base
+
+# A unit is read from its own file list behind the common one
+UNIT := $(patsubst ura_%,%,$(TOP))
+FILE_LISTS := $(if $(filter ura_top,$(TOP)),rtl/ura_top.f,rtl/common/common.f rtl/$(UNIT)/$(UNIT).f)
 export URA_RESULTS := $(RESULTS)
 export URA_REPORTS := $(REPORTS)
 
@@ -44,7 +50,8 @@ else
 	git -C $(REPO) archive $(RTL_REV) rtl | tar -x -C $(SNAPSHOT)
 	git -C $(REPO) rev-parse $(RTL_REV) > $(SYN_BUILD)/snapshot_base.txt
 endif
-	cd $(SNAPSHOT) && sh $(SYN_DIR)/expand_filelist.sh rtl/ura_top.f > $(SYN_BUILD)/files.txt
+	cd $(SNAPSHOT) && for list in $(FILE_LISTS); do sh $(SYN_DIR)/expand_filelist.sh $$list; done \
+		> $(SYN_BUILD)/files.txt
 
 netlist: snapshot
 	rm -rf $(RESULTS) $(SYN_BUILD)/logs $(REPORTS) $(SYN_BUILD)/objects

@@ -1,7 +1,7 @@
-# ORFS design configuration for ura_top on IHP SG13G2
+# ORFS design configuration for ura_top or one unit on IHP SG13G2
 
-export DESIGN_NAME = ura_top
-export DESIGN_NICKNAME = ura_top
+export DESIGN_NAME = $(URA_TOP)
+export DESIGN_NICKNAME = $(URA_TOP)
 export PLATFORM = ihp-sg13g2
 
 export VERILOG_FILES = $(shell cat $(URA_SYN_BUILD)/files.txt 2>/dev/null)
@@ -16,7 +16,7 @@ export SYNTH_ARGS = -noabc
 # Unit modules keep their boundary so that cells and slack can be reported per
 # unit. This costs optimization across unit ports only.
 export SYNTH_HIERARCHICAL = 0
-export SYNTH_KEEP_MODULES = ura_ports ura_vc ura_fmt ura_prs ura_itg ura_rty ura_lan
+export SYNTH_KEEP_MODULES = $(if $(filter ura_top,$(URA_TOP)),ura_ports ura_vc ura_fmt ura_prs ura_itg ura_rty ura_lan)
 
 # SRAM macros behind rtl/common/ura_ram_1p.sv and ura_ram_2p.sv
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram

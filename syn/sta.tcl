@@ -1,9 +1,13 @@
-# Pre-placement timing of the synthesized ura_top: ideal clock, no wire load
+# Pre-placement timing of the synthesized top or unit: ideal clock, no wire load
 
 set results $::env(URA_RESULTS)
 set reports $::env(URA_REPORTS)
 set platform $::env(FLOW_HOME)/platforms/ihp-sg13g2
+set top $::env(DESIGN_NAME)
 set units {ports vc fmt prs itg rty lan}
+if {$top != "ura_top"} {
+  set units [list [string range $top 4 end]]
+}
 
 # Libraries, netlist and constraints
 define_corners slow fast
@@ -20,6 +24,10 @@ read_sdc $::env(SDC_FILE)
 source $platform/setRC.tcl
 
 proc unit_of {name} {
+  global top units
+  if {$top != "ura_top" && ![regexp {^[^/]+$} $name]} {
+    return $units
+  }
   if {[regexp {^u_([a-z]+)/} $name -> unit]} {
     return $unit
   }
