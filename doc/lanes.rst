@@ -24,7 +24,7 @@ While ``link_down_req`` is set the link stays DOWN.
      - leaves for
      - when
    * - DOWN
-     - zero
+     - zero, or notice words (see Link-down notice)
      - TRAIN
      - rising ``link_up_req`` with ``link_down_req`` clear
    * - TRAIN
@@ -52,7 +52,9 @@ Every state but DOWN goes to DOWN on ``link_down_req``, on ``prt_lan_fatal``, on
 In the last case the side stays in DOWN for one cycle and then starts TRAIN with the new mode, so a replay buffer kept over a recovery is never sent in the other FEC layout.
 TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when ``csr_all_cfg.train_timeout`` cycles pass without reaching ACTIVE (a value of 0 turns the timeout off).
 TRAIN and RECOVERY also go to DOWN when the receiver settles on fewer than 4 usable lanes.
-ACTIVE goes to DOWN when three or more lanes of one marker beat carry no marker (a wrong tag, lane number or marker count) and fewer than three carry training words, or when three or more carry training words with the fresh-start bit.
+TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when the peer sends link-down notice words.
+ACTIVE goes to DOWN when three or more lanes of one marker beat carry no marker (a wrong tag, lane number or marker count), fewer than three carry a marker and fewer than three carry training words, or when three or more carry training words with the fresh-start bit.
+A group of failed lanes beside good markers is left to the lane health check, so the link degrades through RECOVERY instead.
 That is how a side learns that its peer went DOWN or was reset, because the peer then sends zero words where markers should be, or is already training again after a quick link-down and link-up.
 The side then stays in DOWN until firmware brings it up, as after any other link loss.
 
@@ -86,6 +88,25 @@ The fresh-start flag is watched until we leave CONFIG, and the peer-seen bit is 
 For example, side A starts a recovery and, before B has followed, firmware takes A DOWN and straight up again.
 B, already in RECOVERY, locks on A's fresh training words, finds A's fresh-start flag in CONFIG, takes the DOWN actions for one cycle and comes up fresh.
 Had B still been ACTIVE, it would have seen zero words or fresh training words at its next marker beat and gone DOWN instead.
+
+Link-down notice
+----------------
+
+A side that goes DOWN while it trains, because its receiver settled on fewer than 4 lanes, because the training timeout expired or because the CONFIG records disagree on the FEC mode, tells its peer so.
+For the next 16 beats its transmitter sends notice words on all 18 lanes, and then zero words.
+A receive lane has seen the notice after 4 notice words in a row with its own lane number (k or 17-k, as for training) and beat counts one apart.
+A side in TRAIN, DESKEW, CONFIG or RECOVERY goes to DOWN, without a notice of its own, in the cycle after 3 or more lanes have seen it.
+In TRAIN and RECOVERY this also needs one of our lanes locked on training words, because a peer that is still ACTIVE may send flit payload, and a peer that goes DOWN while training has always had our lanes locked first.
+The run of a lane starts again at any other word, so a notice from an earlier attempt is forgotten once training words arrive.
+
+The first notice word is on ``phy_tx_data`` at most one beat plus one cycle after the state change.
+A training peer is DOWN 3 beats plus 4 cycles after the first notice word of its third lane reaches ``phy_rx_data``.
+With the 3-cycle channel and up to 3 cycles of skew of the unit testbench that is at most 4 beats plus 11 cycles from the state change, 43 cycles at 0.256 Gb/s.
+A peer that is still ACTIVE finds notice or zero words at its next marker beat and goes to DOWN there, within one marker period.
+
+A DOWN from ACTIVE, or on ``link_down_req``, ``prt_lan_fatal`` or a received notice, sends no notice.
+From ACTIVE the peer sees the markers stop.
+After a firmware request the side may be brought up again at once, and a notice would take down a peer that is about to meet the fresh-start flag in CONFIG.
 
 Lane health
 -----------
@@ -123,7 +144,7 @@ Lane words
 Every lane word is 32 bits.
 Bits 31:24 hold a tag byte that tells the word kinds apart, and bits 7:0 hold a check byte.
 A flit beat carries flit words and has no tag, so the receiver decides from the beat position alone whether a beat is a marker or a flit (see Striping and markers below).
-In DOWN every transmit lane sends zero.
+In DOWN every transmit lane sends zero, apart from the link-down notice.
 
 .. list-table::
    :header-rows: 1
@@ -163,6 +184,13 @@ In DOWN every transmit lane sends zero.
      - marker count
      - XOR check
      - ACTIVE, all 18 lanes at marker beats
+   * - notice
+     - ``8'h2B``
+     - transmit lane
+     - ``3'b000``
+     - beat count
+     - CRC-8
+     - DOWN, all 18 lanes for 16 beats after a DOWN reached while training
    * - flit
      - flit data
      - flit data
@@ -177,7 +205,7 @@ It is the same on all lanes of one beat, and the receiver uses it to line the la
 The locked bit is set once this side's receiver is locked, and the aligned bit once it has aligned its good lanes.
 The fresh bit of a training word is the fresh-start flag of the sender, so it is clear in RECOVERY.
 
-The CRC-8 of training, deskew and CONFIG words uses the polynomial x^8+x^2+x+1 with a zero initial value and no reflection, taken over bits 31:8 most significant bit first.
+The CRC-8 of training, deskew, CONFIG and notice words uses the polynomial x^8+x^2+x+1 with a zero initial value and no reflection, taken over bits 31:8 most significant bit first.
 As an example, the training word of lane 0 with the locked and fresh bits clear and beat count 0 is ``32'hB500_002A``.
 
 A marker word carries the marker count, which is 0 on the first marker after CONFIG and goes up by one at every marker beat.
@@ -233,7 +261,9 @@ To align, we take the beat count c of the first deskew word at the head of the r
 Every good lane then drops words until its head is a deskew word with the target count and holds there.
 When all good lanes hold, that beat is the first aligned beat, and from then on one beat is read from all good lanes together whenever every one of them has a word.
 With up to 3 cycles of skew, no lane is more than 3 beats ahead of the reference lane, so the target is still to come on every lane, and a holding lane never has more than 4 words queued.
-If a holding lane reaches 6 words anyway, we drop the target and start again.
+If a holding lane reaches 6 words anyway, we flush every deskew FIFO and pick a new target.
+A bit error in a target word does this, because its lane then never holds.
+The flush matters at full rate, where popping one word a cycle cannot drain a FIFO that is written every cycle.
 
 The aligned read and the logical-to-physical lane map are registered together, giving ``lan_itg_flit_r2`` two cycles after the word of the last lane is on ``phy_rx_data`` (r0 to r2).
 
@@ -249,13 +279,18 @@ Beats are counted on ``phy_tx_ready``, so at lower lane rates the pattern is the
 For example, with ``marker_interval`` at 4 the beats after CONFIG are M F F F F M F F F F M.
 Because ``marker_interval`` is a multiple of 4, a marker never falls inside a flit at any width.
 
-The flit register holds one flit from retry (registered at the end of t3) and feeds the PHY output register (end of t4).
-``lan_rty_ready_t3`` is high in ACTIVE whenever the flit register is empty or sends its last beat in this cycle, so at full rate and 16 lanes a flit taken in cycle t reaches ``phy_tx_data`` in cycle t+2, or t+3 if a marker beat comes first.
-At 8 and 4 lanes retry gets one ready cycle in every two or four flit beats.
-Retry must then drive ``rty_lan_valid_t3``.
-Note that ``lan_rty_ready_t3`` depends on ``phy_tx_ready`` through a few gates, so the PHY strobe must come from a register.
+The flit register holds the flit being striped and feeds the PHY output register (end of t4).
+In front of it sits a one-flit hold register, and ``lan_rty_ready_t3`` is high in ACTIVE whenever the hold register is empty.
+Ready therefore comes from flops alone, and ``phy_tx_ready`` only drives load enables inside the unit, so the port meets its input delay whatever drives it.
+A flit taken while the flit register is empty or sends its last beat goes straight into it, otherwise into the hold register, which moves up as soon as the flit register frees.
+At full rate and 16 lanes a flit taken in cycle t reaches ``phy_tx_data`` in cycle t+2.
+A marker beat holds the flit register for one beat, so the flit taken in the marker cycle waits in the hold register and ready is low in the cycle after.
+The flits taken in those two cycles reach ``phy_tx_data`` at t+3, the same single cycle a marker cost without the hold register, so the idle-link latency is unchanged.
+At 8 and 4 lanes, and while ``phy_tx_ready`` is low, both registers fill and retry gets one ready cycle per flit sent.
+Retry must drive ``rty_lan_valid_t3`` in every ACTIVE cycle, with a NULL flit when it has nothing else.
 
-The receiver starts counting aligned beats at the first beat after CONFIG whose good lanes all carry the marker tag, and after that it finds markers by count alone.
+The receiver starts counting aligned beats at the first beat after CONFIG in which more than half of the good lanes carry the marker tag, and after that it finds markers by count alone.
+Only CONFIG beats come before it, so payload cannot form that majority, and a bit error in the first marker only costs its lane one marker error.
 Flit beats are never inspected for tags, so no payload can be taken for a marker.
 At each marker beat every good lane is checked for the marker tag, its expected lane number, the marker count and the XOR check, and each lane that fails pulses its bit of ``lan_csr_evt.marker_err``.
 The same beat is checked for training words, which start RECOVERY as described above.
@@ -282,6 +317,8 @@ Status and events
      - receive lanes locked in either orientation
    * - rx_reversed
      - the receive channel is reversed
+   * - rx_word_lane
+     - for each flit word w (0 to 15), the physical receive lane (0 to 17) that carries it under the current receive map, after width, repair and reversal. It changes only while the lanes train
 
 .. list-table::
    :header-rows: 1
@@ -304,11 +341,9 @@ Not built yet
 
 The following is not built yet.
 
-* The first marker after CONFIG is found only when every good lane carries the marker tag.
-  A bit error in that one beat makes the receiver start counting at the second marker, which then fails on every lane and takes the link DOWN, so firmware has to bring it up again.
 * Three or more lanes failing within one marker period look like a peer that went DOWN, so the link goes DOWN instead of recovering.
-* When the receiver settles on fewer than 4 lanes in RECOVERY, only that side goes DOWN at once. The peer stays in RECOVERY until its training timeout expires.
 * A lane that starts to work again is only taken back after the link has been DOWN.
+* In RECOVERY, until the peer follows, flit payload carrying notice words with consecutive beat counts on three lanes for four flits in a row would be taken for a notice, as payload can already fake a training lock there.
 * The unit has not been through synthesis timing. The rank sums of ``ura_lan_map`` are the deepest new logic, and they are only loaded while a side trains.
 
 Verification
@@ -329,7 +364,12 @@ The testbench checks the following.
 * A lane over ``marker_err_limit`` within one window being replaced by a spare.
 * Flits made of valid training words for every lane never starting a recovery.
 * Bit errors at 1e-5 on every lane of both directions for four windows of 64 markers with no lane marked failed.
+* One bit error aimed at each kind of bring-up word (training words with the locked bit clear and set, deskew words with the aligned bit clear and set, each of the eight CONFIG parts on the lane the receiver reads, and the tag of the first marker), each bring-up reaching ACTIVE with no DOWN and no recovery.
+* 50 bring-ups with random bit errors at 1e-5 on every lane of both directions, each reaching ACTIVE with all 18 lanes good and 16 lanes wide both ways.
+* Random ``phy_tx_ready`` at one beat in 2 to 5 cycles on average, besides the fixed lane-rate patterns, with every flit received in order exactly once.
+* At the end of each degrade run, the side that settles on 3 lanes sends the notice and its peer reaches DOWN within the bound of Link-down notice (or one marker period if still ACTIVE), with no training timeout on either side.
+* After every bring-up and recovery, ``rx_word_lane`` against the lane-use mask and width that the receiver sent in CONFIG and the channel reversal.
 
-Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit register handshake, marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
-The testbench passes on seeds 1 to 40 and runs in about two seconds.
+Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
+The testbench was last run on seeds 1 and 2, both passing, in about five seconds each.
 At the top level the unit carries every regression test at 16 lanes, but no top-level test fails a lane or changes the width yet.

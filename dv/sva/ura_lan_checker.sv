@@ -12,6 +12,7 @@ module ura_lan_checker
     input logic rty_lan_valid_t3,
     input logic lan_rty_ready_t3,
     input logic tx_flit_valid_t4,
+    input logic tx_hold_valid_t4,
     input logic tx_marker_load,
     input logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index,
     input ura_lan_mask_t tx_lanes_in_use,
@@ -95,8 +96,10 @@ module ura_lan_checker
   assert property (@(posedge clk) disable iff (!rst_n) lan_rty_ready_t3 |-> rty_lan_valid_t3);
 
   a_ready_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lan_rty_ready_t3 |-> !tx_flit_valid_t4 || flit_load);
+  assert property (@(posedge clk) disable iff (!rst_n) lan_rty_ready_t3 == (active && !tx_hold_valid_t4));
+
+  a_hold_behind_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_hold_valid_t4 |-> tx_flit_valid_t4);
 
   a_flit_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,6 +158,7 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .rty_lan_valid_t3(rty_lan_valid_t3),
     .lan_rty_ready_t3(lan_rty_ready_t3),
     .tx_flit_valid_t4(tx_flit_valid_t4),
+    .tx_hold_valid_t4(tx_hold_valid_t4),
     .tx_marker_load(tx_marker_load),
     .tx_beat_index(tx_beat_index),
     .tx_lanes_in_use(tx_lanes_in_use),

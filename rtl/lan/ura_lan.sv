@@ -45,6 +45,7 @@ module ura_lan
   ura_width_e ctl_tx_width;
   ura_fec_e ctl_fec_mode;
   logic ctl_restart;
+  logic ctl_tx_notice;
   logic ctl_evt_trained;
   logic ctl_evt_recovery;
   logic ctl_evt_down;
@@ -61,18 +62,21 @@ module ura_lan
   logic rx_ctl_link_lost;
   logic rx_ctl_lane_failed;
   logic rx_ctl_peer_recovery;
+  logic rx_ctl_peer_down;
   ura_lan_mask_t rx_ctl_use_lanes;
   ura_width_e rx_ctl_width;
   ura_lan_mask_t rx_ctl_good_lanes;
   ura_lan_mask_t rx_ctl_locked_lanes;
   logic rx_ctl_reversed;
   ura_lan_mask_t rx_csr_marker_err;
+  logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] rx_csr_word_lane;
   /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
   ura_lan_mask_t rx_fifo_overflow;
   logic rx_marker_beat_r2;
   logic [URA_LAN_INTERVAL_BITS-1:0] rx_beat_index_r1;
 
   logic tx_flit_valid_t4;
+  logic tx_hold_valid_t4;
   logic tx_marker_load;
   logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index;
   ura_lan_mask_t tx_lanes_in_use;
@@ -94,6 +98,7 @@ module ura_lan
       .rx_ctl_link_lost(rx_ctl_link_lost),
       .rx_ctl_lane_failed(rx_ctl_lane_failed),
       .rx_ctl_peer_recovery(rx_ctl_peer_recovery),
+      .rx_ctl_peer_down(rx_ctl_peer_down),
       .rx_ctl_use_lanes(rx_ctl_use_lanes),
       .rx_ctl_width(rx_ctl_width),
       .rty_lan_rx_expected(rty_lan_rx_expected),
@@ -107,6 +112,7 @@ module ura_lan
       .ctl_tx_width(ctl_tx_width),
       .ctl_fec_mode(ctl_fec_mode),
       .ctl_restart(ctl_restart),
+      .ctl_tx_notice(ctl_tx_notice),
       .lan_rty_peer_expected(lan_rty_peer_expected),
       .lan_rty_peer_valid(lan_rty_peer_valid),
       .lan_vc_peer_depth(lan_vc_peer_depth),
@@ -129,10 +135,12 @@ module ura_lan
       .rx_tx_locked(rx_ctl_locked),
       .rx_tx_aligned(rx_ctl_aligned),
       .ctl_tx_cfg_rec(ctl_tx_cfg_rec),
+      .ctl_tx_notice(ctl_tx_notice),
       .ctl_tx_use_lanes(ctl_tx_use_lanes),
       .ctl_tx_width(ctl_tx_width),
       .csr_tx_marker_interval(csr_all_cfg.marker_interval),
       .tx_flit_valid_t4(tx_flit_valid_t4),
+      .tx_hold_valid_t4(tx_hold_valid_t4),
       .tx_marker_load(tx_marker_load),
       .tx_beat_index(tx_beat_index),
       .tx_lanes_in_use(tx_lanes_in_use)
@@ -161,12 +169,14 @@ module ura_lan
       .rx_ctl_link_lost(rx_ctl_link_lost),
       .rx_ctl_lane_failed(rx_ctl_lane_failed),
       .rx_ctl_peer_recovery(rx_ctl_peer_recovery),
+      .rx_ctl_peer_down(rx_ctl_peer_down),
       .rx_ctl_use_lanes(rx_ctl_use_lanes),
       .rx_ctl_width(rx_ctl_width),
       .rx_ctl_good_lanes(rx_ctl_good_lanes),
       .rx_ctl_locked_lanes(rx_ctl_locked_lanes),
       .rx_ctl_reversed(rx_ctl_reversed),
       .rx_csr_marker_err(rx_csr_marker_err),
+      .rx_csr_word_lane(rx_csr_word_lane),
       .lan_itg_valid_r2(lan_itg_valid_r2),
       .lan_itg_flit_r2(lan_itg_flit_r2),
       .rx_fifo_overflow(rx_fifo_overflow),
@@ -189,6 +199,7 @@ module ura_lan
     lan_csr_status.rx_good_lanes = rx_ctl_good_lanes;
     lan_csr_status.rx_locked_lanes = rx_ctl_locked_lanes;
     lan_csr_status.rx_reversed = rx_ctl_reversed;
+    lan_csr_status.rx_word_lane = rx_csr_word_lane;
   end
 
   always_comb begin

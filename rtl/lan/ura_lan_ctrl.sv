@@ -5,7 +5,8 @@
 // sides leave each state without a further handshake. RECOVERY retrains the
 // lanes like TRAIN but keeps the link state, and the CONFIG that follows it
 // either resumes the link or, when the peer has restarted, takes the DOWN
-// actions for one cycle and carries on as a fresh start.
+// actions for one cycle and carries on as a fresh start. A DOWN that the peer
+// cannot see from its own receiver is announced with notice words.
 module ura_lan_ctrl
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -29,6 +30,7 @@ module ura_lan_ctrl
     input logic rx_ctl_link_lost,
     input logic rx_ctl_lane_failed,
     input logic rx_ctl_peer_recovery,
+    input logic rx_ctl_peer_down,
     input ura_lan_mask_t rx_ctl_use_lanes,
     input ura_width_e rx_ctl_width,
 
@@ -44,6 +46,7 @@ module ura_lan_ctrl
     output ura_width_e ctl_tx_width,
     output ura_fec_e ctl_fec_mode,
     output logic ctl_restart,
+    output logic ctl_tx_notice,
 
     output logic [URA_SEQ_BITS-1:0] lan_rty_peer_expected,
     output logic lan_rty_peer_valid,
@@ -82,6 +85,9 @@ module ura_lan_ctrl
   logic config_done;
   logic go_down;
   logic go_recovery;
+  logic peer_down;
+  logic notice_due;
+  logic notice_q;
   logic rty_peer_valid_q;
   logic vc_peer_valid_q;
   logic evt_trained_q;
@@ -103,9 +109,17 @@ module ura_lan_ctrl
   assign fec_mismatch = (state_q == URA_LINK_CONFIG) && have_peer_q &&
       (peer_rec_q.fec_mode != fec_mode_q);
   assign config_done = have_peer_q && !restart && (peer_rec_q.peer_seen || rx_ctl_framing);
+  // In ACTIVE a peer that went DOWN is found at the marker beats instead,
+  // because flit payload could mimic notice words.
+  assign peer_down = training && rx_ctl_peer_down;
   assign go_down = csr_all_cfg.link_down_req || prt_lan_fatal || timeout || fec_mismatch ||
-      fec_change || (locking && rx_ctl_too_few) ||
+      fec_change || (locking && rx_ctl_too_few) || peer_down ||
       ((state_q == URA_LINK_ACTIVE) && rx_ctl_link_lost);
+  // Only a DOWN reached while training is announced. From ACTIVE the peer
+  // sees our markers stop, a firmware request needs no notice, and a peer
+  // restarted at once must not be taken down by one.
+  assign notice_due = training && !csr_all_cfg.link_down_req && !fec_change && !prt_lan_fatal &&
+      !peer_down && (timeout || fec_mismatch || (locking && rx_ctl_too_few));
   assign go_recovery = rx_ctl_lane_failed || rx_ctl_peer_recovery || up_rise;
 
   // Next state
@@ -233,8 +247,10 @@ module ura_lan_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_q <= 1'b0;
+      notice_q  <= 1'b0;
     end else begin
       restart_q <= restart;
+      notice_q  <= notice_due;
     end
   end
 
@@ -278,6 +294,7 @@ module ura_lan_ctrl
   assign ctl_tx_width = peer_rec_q.width;
   assign ctl_fec_mode = fec_mode_q;
   assign ctl_restart = restart_q;
+  assign ctl_tx_notice = notice_q;
   assign lan_rty_peer_expected = peer_rec_q.expected;
   assign lan_rty_peer_valid = rty_peer_valid_q;
   assign lan_vc_peer_depth = peer_rec_q.depth;

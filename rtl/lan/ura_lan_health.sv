@@ -37,6 +37,7 @@ module ura_lan_health
   ura_lan_mask_t marker_ok;
   ura_lan_mask_t train_found;
   ura_lan_mask_t fresh_found;
+  ura_lan_mask_t marker_seen_q;
   ura_lan_mask_t marker_missing_q;
   ura_lan_mask_t train_seen_q;
   ura_lan_mask_t fresh_seen_q;
@@ -45,6 +46,7 @@ module ura_lan_health
   ura_lan_mask_t marker_err_q;
   logic marker_eval_q;
   ura_lan_index_t missing_lanes;
+  ura_lan_index_t marker_lanes;
   ura_lan_index_t training_lanes;
   ura_lan_index_t fresh_lanes;
   logic peer_restart;
@@ -82,12 +84,14 @@ module ura_lan_health
       marker_count_q <= '0;
       marker_err_q <= '0;
       marker_missing_q <= '0;
+      marker_seen_q <= '0;
       train_seen_q <= '0;
       fresh_seen_q <= '0;
       marker_eval_q <= 1'b0;
     end else begin
       marker_err_q <= '0;
       marker_missing_q <= '0;
+      marker_seen_q <= '0;
       train_seen_q <= '0;
       fresh_seen_q <= '0;
       marker_eval_q <= 1'b0;
@@ -99,6 +103,7 @@ module ura_lan_health
         marker_count_q <= marker_count_q + 1'b1;
         marker_err_q <= read_lanes & ~marker_ok;
         marker_missing_q <= read_lanes & ~marker_found;
+        marker_seen_q <= read_lanes & marker_found;
         train_seen_q <= read_lanes & train_found;
         fresh_seen_q <= read_lanes & fresh_found;
         marker_eval_q <= 1'b1;
@@ -112,15 +117,20 @@ module ura_lan_health
 
   // Training words at a marker beat mean the peer is in RECOVERY, or, with
   // the fresh-start bit, that it went through DOWN and trains again. Missing
-  // markers on several lanes at once mean it went DOWN or was reset. A check
+  // markers on several lanes at once mean it went DOWN or was reset, as long
+  // as fewer than three lanes still carry one. A peer that left ACTIVE sends
+  // no marker on any lane, while a group of failed lanes leaves good markers
+  // on the rest and must fail lane by lane so the link degrades. A check
   // byte mismatch alone is what a single bit error gives, so it only counts
   // toward the health of its lane.
   always_comb begin
     missing_lanes  = '0;
+    marker_lanes   = '0;
     training_lanes = '0;
     fresh_lanes    = '0;
     for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
       missing_lanes  = missing_lanes + ura_lan_index_t'(marker_missing_q[lane]);
+      marker_lanes   = marker_lanes + ura_lan_index_t'(marker_seen_q[lane]);
       training_lanes = training_lanes + ura_lan_index_t'(train_seen_q[lane]);
       fresh_lanes    = fresh_lanes + ura_lan_index_t'(fresh_seen_q[lane]);
     end
@@ -130,7 +140,8 @@ module ura_lan_health
   assign peer_recovery = marker_eval_q && !peer_restart &&
       (training_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES));
   assign link_lost = peer_restart || (marker_eval_q && !peer_recovery &&
-      (missing_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES)));
+      (missing_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES)) &&
+      (marker_lanes < ura_lan_index_t'(URA_LAN_LOST_LANES)));
   assign health_update = marker_eval_q && !peer_recovery && !link_lost;
 
   // Failure counts per window, and missing markers twice in a row

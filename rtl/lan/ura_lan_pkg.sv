@@ -8,6 +8,7 @@ package ura_lan_pkg;
   localparam logic [7:0] URA_LAN_TAG_DESKEW = 8'h96;
   localparam logic [4:0] URA_LAN_TAG_CONFIG = 5'b11000;
   localparam logic [7:0] URA_LAN_TAG_MARKER = 8'h4D;
+  localparam logic [7:0] URA_LAN_TAG_NOTICE = 8'h2B;
 
   // Sizes
   localparam int unsigned URA_LAN_INDEX_BITS = 5;
@@ -31,6 +32,11 @@ package ura_lan_pkg;
   localparam int unsigned URA_LAN_LOST_LANES = 3;
   localparam int unsigned URA_LAN_MIN_LANES = 4;
   localparam int unsigned URA_LAN_FRESH_BIT = 17;
+
+  // Link-down notice: beats sent, and words in a row that a lane needs to see
+  localparam int unsigned URA_LAN_NOTICE_BEATS = 16;
+  localparam int unsigned URA_LAN_NOTICE_BITS = $clog2(URA_LAN_NOTICE_BEATS + 1);
+  localparam int unsigned URA_LAN_NOTICE_WORDS = 4;
 
   // Lane health
   localparam int unsigned URA_LAN_WINDOW_BITS = 6;

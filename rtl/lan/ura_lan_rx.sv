@@ -4,9 +4,10 @@
 // FIFO. In DESKEW we pick a beat count a few beats ahead of the reference lane
 // and let every lane drop words until its head carries that count, after which
 // one aligned beat is read across all good lanes whenever each has a word. From
-// the first marker after CONFIG we count aligned beats, so marker beats are
-// known by position and flit beats are never searched for patterns. At 8 or 4
-// lanes we gather two or four beats into one flit before handing it on.
+// the first marker after CONFIG, found by a majority of marker tags, we count
+// aligned beats, so marker beats are known by position and flit beats are
+// never searched for patterns. At 8 or 4 lanes we gather two or four beats
+// into one flit before handing it on.
 module ura_lan_rx
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -36,12 +37,14 @@ module ura_lan_rx
     output logic rx_ctl_link_lost,
     output logic rx_ctl_lane_failed,
     output logic rx_ctl_peer_recovery,
+    output logic rx_ctl_peer_down,
     output ura_lan_mask_t rx_ctl_use_lanes,
     output ura_width_e rx_ctl_width,
     output ura_lan_mask_t rx_ctl_good_lanes,
     output ura_lan_mask_t rx_ctl_locked_lanes,
     output logic rx_ctl_reversed,
     output ura_lan_mask_t rx_csr_marker_err,
+    output logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] rx_csr_word_lane,
 
     output logic lan_itg_valid_r2,
     output ura_flit_t lan_itg_flit_r2,
@@ -67,6 +70,9 @@ module ura_lan_rx
   logic locking;
   logic lock_clear;
   logic fifo_clear;
+  ura_lan_mask_t notice_seen;
+  ura_lan_index_t notice_lanes;
+  logic peer_down_q;
 
   // Lock state
   ura_lan_index_t straight_count;
@@ -112,11 +118,14 @@ module ura_lan_rx
   logic all_hold;
   logic all_valid;
   logic overfill;
+  logic align_flush;
   logic read_fire;
 
   // Framing and flit assembly
   ura_lan_mask_t head_marker_tag;
-  logic all_marker_tag;
+  ura_lan_index_t marker_tag_lanes;
+  ura_lan_index_t read_lane_count;
+  logic first_marker;
   logic framing_q;
   logic [URA_LAN_INTERVAL_BITS-1:0] beat_index_q;
   logic [URA_LAN_INTERVAL_BITS-1:0] beat_index_next;
@@ -126,6 +135,7 @@ module ura_lan_rx
   logic sub_last;
   logic [URA_NUM_LANES-1:0] word_write;
   ura_lan_index_t word_lane[URA_NUM_LANES];
+  logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] word_lane_q;
   ura_lan_word_t [URA_NUM_PHY_LANES-1:0] beat_q;
   ura_lan_word_t [URA_NUM_LANES-1:0] flit_words_q;
   logic beat_valid_q;
@@ -155,7 +165,7 @@ module ura_lan_rx
   // Lane controls
   assign locking = (ctl_rx_state == URA_LINK_TRAIN) || (ctl_rx_state == URA_LINK_RECOVERY);
   assign lock_clear = (ctl_rx_state == URA_LINK_DOWN) || ctl_rx_relock;
-  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking;
+  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking || align_flush;
   assign read_lanes = good_lanes_q & ~failed;
   assign fifo_write_enable = (ctl_rx_state == URA_LINK_DESKEW) ||
       (ctl_rx_state == URA_LINK_CONFIG) || (ctl_rx_state == URA_LINK_ACTIVE) ? read_lanes : '0;
@@ -170,6 +180,7 @@ module ura_lan_rx
         .phy_rx_valid(phy_rx_valid[lane]),
         .lock_clear(lock_clear),
         .lock_enable(locking),
+        .notice_enable(ctl_rx_state != URA_LINK_DOWN),
         .fifo_clear(fifo_clear),
         .fifo_write_enable(fifo_write_enable[lane]),
         .fifo_pop(fifo_pop[lane]),
@@ -177,6 +188,7 @@ module ura_lan_rx
         .lane_valid_r1(lane_valid_r1[lane]),
         .locked_straight(locked_straight[lane]),
         .locked_reversed(locked_reversed[lane]),
+        .notice_seen(notice_seen[lane]),
         .head_valid(head_valid[lane]),
         .head_word(head_word[lane]),
         .head_deskew(head_deskew[lane]),
@@ -297,6 +309,25 @@ module ura_lan_rx
     end
   end
 
+  // Link-down notice from the peer on at least three lanes. While locking we
+  // take it only once a lane has locked, because until the peer follows us
+  // into RECOVERY it may still send flit payload.
+  always_comb begin
+    notice_lanes = '0;
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      notice_lanes = notice_lanes + ura_lan_index_t'(notice_seen[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_down_q <= 1'b0;
+    end else begin
+      peer_down_q <= (notice_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES)) &&
+          (!locking || ((locked_straight | locked_reversed) != '0));
+    end
+  end
+
   // Lane alignment
   assign aligning = (ctl_rx_state == URA_LINK_DESKEW) && !aligned_q;
   assign reference_lane = rx_lane_physical[0];
@@ -313,16 +344,20 @@ module ura_lan_rx
     assign head_marker_tag[lane] = (word.tag == URA_LAN_TAG_MARKER);
   end
 
-  assign all_hold  = &(head_hold | ~read_lanes);
+  assign all_hold = &(head_hold | ~read_lanes);
   assign all_valid = &(head_valid | ~read_lanes);
-  assign overfill  = |(head_overfill & read_lanes);
+  assign overfill = |(head_overfill & read_lanes);
   assign read_fire = (aligned_q || (aligning && seek_q && all_hold)) && all_valid;
+  // A bit error in a target word leaves its lane without a hold, and the others
+  // overfill. We then flush every FIFO and pick a new target, because popping
+  // one word a cycle cannot drain a FIFO that is written every cycle.
+  assign align_flush = aligning && seek_q && !read_fire && overfill;
 
   always_comb begin
     fifo_pop = '0;
     if (read_fire) begin
       fifo_pop = read_lanes;
-    end else if (aligning && (!seek_q || overfill)) begin
+    end else if (aligning && !seek_q) begin
       fifo_pop = head_valid;
     end else if (aligning) begin
       fifo_pop = head_valid & ~head_hold;
@@ -353,10 +388,21 @@ module ura_lan_rx
     end
   end
 
-  // Beat framing from the first marker
-  assign all_marker_tag = &(head_marker_tag | ~read_lanes);
+  // Beat framing from the first marker. More than half of the good lanes
+  // must carry the marker tag, so one bit error cannot hide the first marker.
+  always_comb begin
+    marker_tag_lanes = '0;
+    read_lane_count  = '0;
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      marker_tag_lanes = marker_tag_lanes + ura_lan_index_t'(head_marker_tag[lane] &&
+                                                             read_lanes[lane]);
+      read_lane_count = read_lane_count + ura_lan_index_t'(read_lanes[lane]);
+    end
+  end
+
+  assign first_marker = ({1'b0, marker_tag_lanes} << 1) > {1'b0, read_lane_count};
   assign beat_index_next = (beat_index_q >= csr_rx_marker_interval) ? '0 : beat_index_q + 1'b1;
-  assign beat_marker = framing_q ? (beat_index_q == '0) : all_marker_tag;
+  assign beat_marker = framing_q ? (beat_index_q == '0) : first_marker;
   assign beat_flit = framing_q && (beat_index_q != '0);
   assign sub_last = (sub_q == ura_lan_last_sub(width_q));
 
@@ -369,7 +415,7 @@ module ura_lan_rx
       framing_q <= 1'b0;
       beat_index_q <= '0;
       sub_q <= '0;
-    end else if (read_fire && (framing_q || all_marker_tag)) begin
+    end else if (read_fire && (framing_q || first_marker)) begin
       framing_q <= 1'b1;
       beat_index_q <= beat_index_next;
       if (beat_flit) begin
@@ -423,6 +469,19 @@ module ura_lan_rx
     end
   end
 
+  // Physical receive lane of each flit word, for the per-lane counters. The
+  // map only changes while the lanes train.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_lane_q <= '0;
+    end else if (!locking) begin
+      for (int word = 0; word < URA_NUM_LANES; word++) begin
+        word_lane_q[word] <= URA_PHY_LANE_IDX_BITS'(word_lane[word]);
+      end
+    end
+  end
+
+  assign rx_csr_word_lane = word_lane_q;
   assign lan_itg_valid_r2 = flit_valid_q;
   assign lan_itg_flit_r2 = flit_words_q;
 
@@ -498,6 +557,7 @@ module ura_lan_rx
   assign rx_ctl_link_lost = link_lost;
   assign rx_ctl_lane_failed = |(failed & rx_in_use) || lost_lock;
   assign rx_ctl_peer_recovery = peer_recovery;
+  assign rx_ctl_peer_down = peer_down_q;
   assign rx_ctl_use_lanes = use_lanes_q;
   assign rx_ctl_width = width_q;
   assign rx_ctl_good_lanes = read_lanes;

@@ -1,4 +1,4 @@
-// One receive lane: input register, training lock and deskew FIFO
+// One receive lane: input register, training lock, notice watch and deskew FIFO
 module ura_lan_rx_lane
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -13,6 +13,7 @@ module ura_lan_rx_lane
 
     input logic lock_clear,
     input logic lock_enable,
+    input logic notice_enable,
     input logic fifo_clear,
     input logic fifo_write_enable,
     input logic fifo_pop,
@@ -21,6 +22,7 @@ module ura_lan_rx_lane
     output logic lane_valid_r1,
     output logic locked_straight,
     output logic locked_reversed,
+    output logic notice_seen,
     output logic head_valid,
     output ura_lan_word_t head_word,
     output logic head_deskew,
@@ -31,6 +33,7 @@ module ura_lan_rx_lane
   localparam ura_lan_index_t StraightLane = ura_lan_index_t'(LANE);
   localparam ura_lan_index_t MirrorLane = ura_lan_index_t'(URA_NUM_PHY_LANES - 1 - LANE);
   localparam int unsigned RunBits = $clog2(URA_LAN_LOCK_WORDS + 1);
+  localparam int unsigned NoticeBits = $clog2(URA_LAN_NOTICE_WORDS + 1);
   localparam int unsigned PtrBits = $clog2(URA_LAN_FIFO_DEPTH);
 
   ura_lan_word_t lane_word_q;
@@ -46,6 +49,10 @@ module ura_lan_rx_lane
   ura_lan_count_t last_count_q;
   logic locked_q;
   logic reversed_q;
+  logic notice_good;
+  logic notice_follows;
+  logic [NoticeBits-1:0] notice_run_q;
+  ura_lan_count_t notice_count_q;
 
   ura_lan_word_t fifo_mem_q[URA_LAN_FIFO_DEPTH];
   logic fifo_deskew_q[URA_LAN_FIFO_DEPTH];
@@ -114,6 +121,33 @@ module ura_lan_rx_lane
           locked_q   <= 1'b1;
           reversed_q <= (train_word.lane != StraightLane);
         end
+      end
+    end
+  end
+
+  // Link-down notice, the same rules as training lock. The run starts again
+  // on any other word, so an old notice is forgotten once training words come.
+  assign notice_good = (train_word.tag == URA_LAN_TAG_NOTICE) && ura_lan_crc_ok(
+      lane_word_q
+  ) && ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
+  assign notice_follows = (notice_run_q != '0) && (train_word.count == notice_count_q + 1'b1);
+  assign notice_seen = (notice_run_q == NoticeBits'(URA_LAN_NOTICE_WORDS));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_run_q   <= '0;
+      notice_count_q <= '0;
+    end else if (!notice_enable) begin
+      notice_run_q   <= '0;
+      notice_count_q <= '0;
+    end else if (lane_valid_q) begin
+      notice_count_q <= train_word.count;
+      if (!notice_good) begin
+        notice_run_q <= '0;
+      end else if (!notice_follows) begin
+        notice_run_q <= NoticeBits'(1);
+      end else if (!notice_seen) begin
+        notice_run_q <= notice_run_q + 1'b1;
       end
     end
   end

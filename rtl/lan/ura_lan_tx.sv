@@ -3,9 +3,9 @@
 // We pick each beat of the PHY output register from the link state and load it
 // only on phy_tx_ready. In ACTIVE the first beat is a marker, then come
 // marker_interval flit beats and another marker, and so on. At 8 or 4 lanes a
-// flit takes two or four beats, and the flit register is refilled from retry
-// whenever it is empty or sends its last beat in the same cycle, so an idle
-// link never waits for retry.
+// flit takes two or four beats. A one-flit hold register in front of the flit
+// register lets lan_rty_ready_t3 come from flops alone, while a flit offered
+// when the flit register frees up still goes straight into it.
 module ura_lan_tx
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -24,11 +24,13 @@ module ura_lan_tx
     input logic rx_tx_locked,
     input logic rx_tx_aligned,
     input ura_lan_cfg_rec_t ctl_tx_cfg_rec,
+    input logic ctl_tx_notice,
     input ura_lan_mask_t ctl_tx_use_lanes,
     input ura_width_e ctl_tx_width,
     input logic [URA_LAN_INTERVAL_BITS-1:0] csr_tx_marker_interval,
 
     output logic tx_flit_valid_t4,
+    output logic tx_hold_valid_t4,
     output logic tx_marker_load,
     output logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index,
     output ura_lan_mask_t tx_lanes_in_use
@@ -36,10 +38,16 @@ module ura_lan_tx
 
   ura_flit_t flit_q;
   logic flit_valid_q;
+  ura_flit_t hold_q;
+  logic hold_valid_q;
   logic active;
   logic flit_beat;
   logic flit_done;
+  logic flit_free;
   logic flit_take;
+  logic flit_load;
+  logic hold_load;
+  logic [URA_LAN_NOTICE_BITS-1:0] notice_left_q;
   logic marker_due;
   logic sub_last;
   logic [URA_LAN_SUB_BITS-1:0] sub_q;
@@ -86,26 +94,40 @@ module ura_lan_tx
     end
   end
 
-  // Flit register
+  // Flit and hold registers. Ready depends only on the hold register, so
+  // phy_tx_ready reaches no further upstream than these load enables. A flit
+  // taken while the flit register is busy waits in the hold register, which
+  // then goes first.
   assign flit_beat = phy_tx_ready && active && !marker_due;
   assign sub_last = (sub_q == ura_lan_last_sub(width_q));
   assign flit_done = flit_beat && sub_last;
-  assign lan_rty_ready_t3 = active && (!flit_valid_q || flit_done);
+  assign flit_free = !flit_valid_q || flit_done;
+  assign lan_rty_ready_t3 = active && !hold_valid_q;
   assign flit_take = lan_rty_ready_t3 && rty_lan_valid_t3;
+  assign flit_load = flit_free && (hold_valid_q || flit_take);
+  assign hold_load = flit_take && !flit_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_valid_q <= 1'b0;
+      hold_valid_q <= 1'b0;
     end else if (!active) begin
       flit_valid_q <= 1'b0;
-    end else if (lan_rty_ready_t3) begin
-      flit_valid_q <= rty_lan_valid_t3;
+      hold_valid_q <= 1'b0;
+    end else begin
+      if (flit_free) begin
+        flit_valid_q <= hold_valid_q || flit_take;
+      end
+      hold_valid_q <= (hold_valid_q || flit_take) && !flit_free;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (flit_take) begin
-      flit_q <= itg_lan_flit_t3;
+    if (flit_load) begin
+      flit_q <= hold_valid_q ? hold_q : itg_lan_flit_t3;
+    end
+    if (hold_load) begin
+      hold_q <= itg_lan_flit_t3;
     end
   end
 
@@ -150,11 +172,31 @@ module ura_lan_tx
 
   assign cfg_word = ura_lan_cfg_word(part_q, cfg_part_data);
 
+  // Link-down notice, sent for a fixed number of beats after a DOWN that the
+  // peer cannot see for itself
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_left_q <= '0;
+    end else if (ctl_tx_state != URA_LINK_DOWN) begin
+      notice_left_q <= '0;
+    end else if (ctl_tx_notice) begin
+      notice_left_q <= URA_LAN_NOTICE_BITS'(URA_LAN_NOTICE_BEATS);
+    end else if (phy_tx_ready && (notice_left_q != '0)) begin
+      notice_left_q <= notice_left_q - 1'b1;
+    end
+  end
+
   // Next beat
   always_comb begin
     for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
       out_next[lane] = '0;
       case (ctl_tx_state)
+        URA_LINK_DOWN: begin
+          if (notice_left_q != '0) begin
+            out_next[lane] = ura_lan_ctl_word(URA_LAN_TAG_NOTICE, ura_lan_index_t'(lane), 1'b0,
+                                              1'b0, beat_count_q);
+          end
+        end
         URA_LINK_TRAIN, URA_LINK_RECOVERY: begin
           out_next[lane] = ura_lan_ctl_word(
             URA_LAN_TAG_TRAIN,
@@ -222,6 +264,7 @@ module ura_lan_tx
 
   assign phy_tx_data = out_q;
   assign tx_flit_valid_t4 = flit_valid_q;
+  assign tx_hold_valid_t4 = hold_valid_q;
   assign tx_marker_load = phy_tx_ready && active && marker_due;
   assign tx_beat_index = beat_index_q;
   assign tx_lanes_in_use = map_in_use;

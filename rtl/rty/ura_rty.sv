@@ -110,11 +110,14 @@ module ura_rty
   assign payload_mask = (lan_all_fec_mode == URA_FEC_SSC3) ?
       ura_payload_t'({FEC_PAYLOAD_BITS{1'b1}}) : '1;
 
-  // Priority: NAK, replay, new DATA, NULL
+  // Priority: NAK, replay, new DATA, NULL. The peer E from CONFIG arrives in
+  // the first ACTIVE cycle, so new data waits that cycle too, or it would go
+  // out ahead of the replay it starts.
   assign send_t3 = lan_all_active && lan_rty_ready_t3;
   assign nak_send_t3 = send_t3 && nak_pending_q;
   assign replay_send_t3 = send_t3 && !nak_pending_q && held_valid_q;
-  assign take_t3 = send_t3 && !nak_pending_q && !replay_active_q && fmt_rty_valid_t3 && window_open;
+  assign take_t3 = send_t3 && !nak_pending_q && !replay_active_q && !lan_rty_peer_valid &&
+      fmt_rty_valid_t3 && window_open;
 
   assign rty_lan_valid_t3 = lan_all_active;
   assign rty_fmt_take_t3 = take_t3;

@@ -47,6 +47,7 @@ module tb_lan;
 
   // Channel settings, direction d runs from side d to the other side
   int unsigned rate;
+  logic ready_random;
   int unsigned ready_phase[SIDES];
   int unsigned skew[SIDES][LANES];
   logic reversed[SIDES];
@@ -62,6 +63,20 @@ module tb_lan;
   logic [LANES-1:0] noisy[SIDES];
   int unsigned noise_odds[SIDES];
   logic [LANES-1:0] faulted[SIDES];
+
+  // One bit error aimed at the next word of a kind on one lane of a direction
+  localparam int unsigned TRAP_NONE = 0;
+  localparam int unsigned TRAP_TRAIN = 1;
+  localparam int unsigned TRAP_TRAIN_LOCKED = 2;
+  localparam int unsigned TRAP_DESKEW = 3;
+  localparam int unsigned TRAP_DESKEW_ALIGNED = 4;
+  localparam int unsigned TRAP_CONFIG = 5;
+  localparam int unsigned TRAP_MARKER = 6;
+  int unsigned trap_kind[SIDES];
+  int unsigned trap_part[SIDES];
+  int unsigned trap_lane[SIDES];
+  int unsigned trap_skip[SIDES];
+  logic trap_hit[SIDES];
 
   // Retry models: flit n of a side is hist[side][n], and a receiver accepts
   // only the flit its own E points at, so every flit arrives in order once.
@@ -105,7 +120,6 @@ module tb_lan;
   logic [7:0] mon_marker_count[SIDES];
   logic [7:0] mon_check[SIDES][LANES];
   logic mon_count_valid[SIDES];
-  logic mon_last_marker[SIDES];
   logic [9:0] mon_interval;
   ura_fec_e mon_fec[SIDES];
   int unsigned mon_fresh[SIDES];
@@ -116,6 +130,8 @@ module tb_lan;
   int unsigned mon_sub[SIDES];
   int unsigned mon_width[SIDES];
   int unsigned mon_lane_logical[SIDES][LANES];
+  int unsigned mon_since_marker[SIDES];
+  int unsigned notice_beats[SIDES];
 
   // Expected lane use per receiving side
   logic [1:0] spare_enable[SIDES];
@@ -216,9 +232,31 @@ module tb_lan;
     return hist[side][index];
   endfunction
 
+  function automatic logic trap_match(int dir, logic [31:0] word);
+    case (trap_kind[dir])
+      TRAP_TRAIN: return word[31:24] == 8'hB5 && !word[18];
+      TRAP_TRAIN_LOCKED: return word[31:24] == 8'hB5 && word[18];
+      TRAP_DESKEW: return word[31:24] == 8'h96 && !word[18];
+      TRAP_DESKEW_ALIGNED: return word[31:24] == 8'h96 && word[18];
+      TRAP_CONFIG: return word[31:27] == 5'b11000 && word[26:24] == 3'(trap_part[dir]);
+      TRAP_MARKER: return word[31:24] == 8'h4D && word[15:8] == 8'h00;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function automatic logic [31:0] channel_word(int dir, int lane);
     logic [31:0] word;
     word = tx_data[dir][lane] ^ 32'(corrupt[dir][lane] && tx_ready[dir]);
+    if (tx_ready[dir] && lane == trap_lane[dir] && trap_match(dir, word)) begin
+      if (trap_skip[dir] != 0) begin
+        trap_skip[dir]--;
+      end else begin
+        // The first marker is hit in its tag, the other words anywhere
+        word[(trap_kind[dir]==TRAP_MARKER)?24+$urandom_range(7) : $urandom_range(31)] ^= 1'b1;
+        trap_kind[dir] = TRAP_NONE;
+        trap_hit[dir]  = 1'b1;
+      end
+    end
     if (stuck[dir][lane]) word = stuck_word[dir][lane];
     if (noisy[dir][lane] && tx_ready[dir] && ($urandom % noise_odds[dir]) == 0) begin
       word[$urandom%32] ^= 1'b1;
@@ -274,7 +312,7 @@ module tb_lan;
       end
     end
     // At full rate a flit leaves r2 two cycles after its last lane word arrives
-    if (rate == 1 && !lenient && phy_cycle_q[src].size() != 0) begin
+    if (rate == 1 && !ready_random && !lenient && phy_cycle_q[src].size() != 0) begin
       longint unsigned delay;
       int unsigned skew_max;
       skew_max = 0;
@@ -297,7 +335,8 @@ module tb_lan;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int side = 0; side < SIDES; side++) begin
-      tx_ready[side] <= ((cycle + 1 + ready_phase[side]) % rate) == 0;
+      tx_ready[side] <= ready_random ?
+          ($urandom_range(rate - 1) == 0) : ((cycle + 1 + ready_phase[side]) % rate) == 0;
     end
     if (rst_n) begin
       for (int side = 0; side < SIDES; side++) begin
@@ -446,10 +485,36 @@ module tb_lan;
     logic [7:0] tag;
     logic all_marker;
     logic all_training;
+    logic all_notice;
     words = tx_data[side];
     tag = words[0][31:24];
     all_marker = 1'b1;
     all_training = 1'b1;
+
+    // Link-down notice, only after a DOWN the peer cannot see for itself
+    all_notice = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (words[lane][31:24] != 8'h2B) all_notice = 1'b0;
+    end
+    if (all_notice && mon_phase[side] != MON_ACTIVE) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (words[lane][31:16] != {8'h2B, 5'(lane), 3'b000} || words[lane][15:8] != words[0][15:8] ||
+            ref_crc8(
+                words[lane][31:8]
+            ) != words[lane][7:0]) begin
+          fail($sformatf("side %0d lane %0d bad notice word %h", side, lane, words[lane]));
+        end
+      end
+      // The output register may still show the last notice beat in TRAIN
+      if (!(status[side].state inside {URA_LINK_DOWN, URA_LINK_TRAIN})) begin
+        fail($sformatf("side %0d notice in state %0d", side, status[side].state));
+      end
+      notice_beats[side]++;
+      mon_count_valid[side] = 1'b0;
+      if (mon_phase[side] != MON_IDLE) mon_phase[side] = MON_FLUSH;
+      checks++;
+      return;
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       if (words[lane][31:24] != 8'h4D) all_marker = 1'b0;
       if (words[lane][31:24] != 8'hB5) all_training = 1'b0;
@@ -548,7 +613,7 @@ module tb_lan;
       end
       mon_marker_count[side]++;
       markers_seen[side]++;
-      mon_last_marker[side] = 1'b1;
+      mon_since_marker[side] = 0;
       checks++;
     end else begin
       int unsigned width;
@@ -572,14 +637,16 @@ module tb_lan;
                ));
         end
       end
-      if (rate == 1 && width == 16) begin
+      // Two cycles from the ready handshake to the PHY, three for the two
+      // flits that a marker beat holds back
+      if (rate == 1 && !ready_random && width == 16) begin
         longint unsigned delay;
         delay = cycle - take_cycle_q[side][0];
-        if (!(delay == 2 || (delay == 3 && mon_last_marker[side]))) begin
+        if (!(delay == 2 || (delay == 3 && mon_since_marker[side] < 2))) begin
           fail($sformatf("side %0d flit took %0d cycles to the PHY", side, delay));
         end
       end
-      mon_last_marker[side] = 1'b0;
+      mon_since_marker[side]++;
       narrow_beats[(width==16)?0 : (width==8)?1 : 2]++;
       if (mon_sub[side] * width + width == DATA_LANES) begin
         phy_cycle_q[side].push_back(cycle);
@@ -737,7 +804,34 @@ module tb_lan;
              )
              ));
       end
-      checks += 3;
+      // Flit word w travels on logical lane w mod W, the (w mod W)-th lane of
+      // the lane-use mask this side last sent in CONFIG
+      for (int word = 0; word < DATA_LANES; word++) begin
+        int unsigned tx_lane;
+        int unsigned rx_lane;
+        int unsigned width;
+        int unsigned rank;
+        width = (mon_rec[side][12:11] == 2'd1) ? 8 : (mon_rec[side][12:11] == 2'd2) ? 4 : 16;
+        tx_lane = LANES;
+        rank = 0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (mon_rec[side][16+lane]) begin
+            if (rank == word % width) tx_lane = lane;
+            rank++;
+          end
+        end
+        rx_lane = reversed[1-side] ? LANES - 1 - tx_lane : tx_lane;
+        if (status[side].rx_word_lane[word] != 5'(rx_lane)) begin
+          fail($sformatf(
+               "side %0d word %0d on receive lane %0d, expected %0d",
+               side,
+               word,
+               status[side].rx_word_lane[word],
+               rx_lane
+               ));
+        end
+      end
+      checks += 4;
     end
   endtask
 
@@ -1051,12 +1145,128 @@ module tb_lan;
       lane_failure(dir, lanes, 20);
     end
     break_lane(dir, pick_from(in_use_lanes(dir)));
-    await_down(3 * (mon_interval + 2) * rate + 2 * 24'd20000);
+    await_peer_down(3 * (mon_interval + 2) * rate + 24'd20000);
+    await_down(1000);
     allow_marker_errors(1'b0);
     for (int side = 0; side < SIDES; side++) begin
       cfg[side].spare_mask = 2'b11;
       cfg[side].train_timeout = 24'd60000;
     end
+  endtask
+
+  // One side goes DOWN on its own, and the peer must follow within the bound
+  // of the link-down notice (training peer) or of one marker period (ACTIVE
+  // peer), never through its training timeout
+  task automatic await_peer_down(int unsigned limit);
+    int unsigned waited;
+    int first;
+    int unsigned bound;
+    int unsigned timeouts_before[SIDES];
+    ura_link_state_e peer_state;
+    for (int side = 0; side < SIDES; side++) timeouts_before[side] = timeout_count[side];
+    waited = 0;
+    while (!link_down[0] && !link_down[1] && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!link_down[0] && !link_down[1]) fail("neither side went DOWN");
+    first = link_down[0] ? 0 : 1;
+    peer_state = status[1-first].state;
+    if (peer_state == URA_LINK_ACTIVE) begin
+      bound = (mon_interval + 2) * rate + PIPE_DEPTH + 8;
+    end else begin
+      bound = (ura_lan_pkg::URA_LAN_NOTICE_WORDS + 2) * rate + PIPE_DEPTH + 8;
+    end
+    waited = 0;
+    while (!link_down[1-first] && waited < bound) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!link_down[1-first]) begin
+      fail($sformatf(
+           "side %0d in state %0d not DOWN %0d cycles after its peer", 1 - first, peer_state, bound
+           ));
+    end
+    for (int side = 0; side < SIDES; side++) begin
+      if (timeout_count[side] != timeouts_before[side]) fail("DOWN through the training timeout");
+    end
+    if (notice_beats[first] == 0 && peer_state != URA_LINK_ACTIVE) fail("no link-down notice sent");
+    checks += 3;
+  endtask
+
+  // Throttled or random phy_tx_ready: the flit and hold registers must lose,
+  // repeat or reorder nothing, which the in-order receive check shows
+  task automatic random_ready_run(int unsigned nominal_rate, int unsigned flits);
+    ready_random = 1'b1;
+    link_run(nominal_rate, 1, 0, 1'($urandom), 1'($urandom), random_interval(), flits);
+    ready_random = 1'b0;
+  endtask
+
+  // One bit error in one training, deskew or CONFIG word, or in the first
+  // marker, must cost time but never take the link DOWN
+  task automatic bring_up_error(int unsigned kind, int unsigned part);
+    int dir;
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    dir = $urandom_range(1);
+    set_channel(
+        (kind == TRAP_TRAIN_LOCKED || kind == TRAP_DESKEW_ALIGNED) ? 1 : 1 << $urandom_range(3), 1,
+        0, 1'($urandom), 1'($urandom));
+    setup_sides(random_interval(), ura_fec_e'($urandom_range(1)), URA_FEC_NONE);
+    cfg[1].fec_mode = cfg[0].fec_mode;
+    mon_fec[1] = cfg[0].fec_mode;
+    trap_kind[dir] = kind;
+    trap_part[dir] = part;
+    trap_lane[dir] = (kind == TRAP_CONFIG) ? 0 : $urandom_range(LANES - 1);
+    case (kind)
+      TRAP_TRAIN: trap_skip[dir] = $urandom_range(6);
+      TRAP_DESKEW: trap_skip[dir] = $urandom_range(3);
+      default: trap_skip[dir] = 0;
+    endcase
+    trap_hit[dir] = 1'b0;
+    allow_marker_errors(1'b1);
+    snapshot(recovery_before, down_before);
+    wait_cycles(PIPE_DEPTH + 2);
+    bring_up(1'b1);
+    // The first marker may still be in the output register
+    for (int waited = 0; waited < 4 * rate && !trap_hit[dir]; waited++) @(posedge clk);
+    if (!trap_hit[dir]) fail($sformatf("bit error of kind %0d never placed", kind));
+    for (int side = 0; side < SIDES; side++) begin
+      if (down_count[side] != down_before[side]) fail("a bit error in training went DOWN");
+      if (recovery_count[side] != recovery_before[side]) fail("a bit error in training recovered");
+    end
+    carry_traffic(20);
+    allow_marker_errors(1'b0);
+    tear_down($urandom_range(1), 1'b0);
+    checks += 3;
+  endtask
+
+  // Bring-ups with random bit errors at 1e-5 on every lane both ways
+  task automatic noisy_bring_up();
+    int unsigned down_before[SIDES];
+    int unsigned recovery_before[SIDES];
+    set_channel(1 << $urandom_range(3), 1, 0, 1'($urandom), 1'($urandom));
+    setup_sides(random_interval(), ura_fec_e'($urandom_range(1)), URA_FEC_NONE);
+    cfg[1].fec_mode = cfg[0].fec_mode;
+    mon_fec[1] = cfg[0].fec_mode;
+    for (int side = 0; side < SIDES; side++) begin
+      noise_odds[side] = BER_WORD_ODDS;
+      noisy[side] = '1;
+    end
+    noisy_data = 1'b1;
+    allow_marker_errors(1'b1);
+    snapshot(recovery_before, down_before);
+    wait_cycles(PIPE_DEPTH + 2);
+    bring_up(1'b1);
+    carry_traffic(20);
+    for (int side = 0; side < SIDES; side++) begin
+      if (down_count[side] != down_before[side]) fail("noisy bring-up went DOWN");
+      noisy[side] = '0;
+    end
+    wait_cycles(4 * (mon_interval + 2) * rate + 20);
+    allow_marker_errors(1'b0);
+    tear_down($urandom_range(1), 1'b0);
+    checks++;
   endtask
 
   // Firmware asks one side for a recovery, and the peer follows on the training words
@@ -1282,6 +1492,7 @@ module tb_lan;
     noisy_data = 1'b0;
     flit_mode = 0;
     rate = 1;
+    ready_random = 1'b0;
     mon_interval = 10'd256;
     for (int side = 0; side < SIDES; side++) begin
       cfg[side] = '0;
@@ -1330,7 +1541,13 @@ module tb_lan;
       for (int lane = 0; lane < LANES; lane++) mon_lane_logical[side][lane] = lane;
       mon_phase[side] = MON_IDLE;
       mon_count_valid[side] = 1'b0;
-      mon_last_marker[side] = 1'b0;
+      mon_since_marker[side] = 0;
+      notice_beats[side] = 0;
+      trap_kind[side] = TRAP_NONE;
+      trap_part[side] = 0;
+      trap_lane[side] = 0;
+      trap_skip[side] = 0;
+      trap_hit[side] = 1'b0;
       mon_fec[side] = URA_FEC_NONE;
       for (int lane = 0; lane < LANES; lane++) skew[side][lane] = 0;
     end
@@ -1357,6 +1574,12 @@ module tb_lan;
     // Reversed both ways at the slowest rate
     step_name = "link_run";
     link_run(8, 1, 0, 1'b1, 1'b1, 10'd16, 60);
+
+    // Random phy_tx_ready
+    for (int run = 0; run < 4; run++) begin
+      step_name = "random_ready_run";
+      random_ready_run(2 + $urandom_range(3), $urandom_range(200, 60));
+    end
 
     // Random runs
     for (int run = 0; run < 6; run++) begin
@@ -1414,6 +1637,20 @@ module tb_lan;
     // Back up once more after the failed attempts
     step_name = "link_run";
     link_run(1, 1, 0, 1'b1, 1'b0, 10'd32, 100);
+
+    // One bit error in each kind of bring-up word, then random errors at 1e-5
+    for (int kind = TRAP_TRAIN; kind <= TRAP_MARKER; kind++) begin
+      for (
+          int repeat_index = 0; repeat_index < ((kind == TRAP_CONFIG) ? 8 : 2); repeat_index++
+      ) begin
+        step_name = $sformatf("bring_up_error %0d", kind);
+        bring_up_error(kind, repeat_index);
+      end
+    end
+    for (int run = 0; run < 50; run++) begin
+      step_name = $sformatf("noisy_bring_up %0d", run);
+      noisy_bring_up();
+    end
 
     // Spare repair with two spares and with one, straight and reversed
     step_name = "repair_run";
