@@ -16,10 +16,14 @@ TB_F := dv/tb/tb.f
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 
 VL_COMMON := -Wall --top-module ura_top rtl/lint.vlt -f $(RTL_F)
+# The top-level testbench runs long tests, so it is compiled at -O1; the unit
+# testbenches run briefly and build fastest at -O0 (measured on the whole run)
 OPT_CFLAGS ?= -O1
-VL_SIM := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
-	--output-split 20000 --output-split-cfuncs 2000 \
-	-Wno-fatal -CFLAGS "$(OPT_CFLAGS)" -CFLAGS "-std=c++17"
+UNIT_OPT_CFLAGS ?= -O0
+VL_BASE := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
+	--output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -CFLAGS "-std=c++17"
+VL_SIM := $(VL_BASE) -CFLAGS "$(OPT_CFLAGS)"
+VL_UNIT := $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)"
 
 .PHONY: all lint elab test test-one regress units unit synth model mutants mutants-draw clean
 
@@ -37,7 +41,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
-# Top-level testbench
+# Top-level testbenches: the default format set, and the dense set (FORMAT=1)
 TB_DEPS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv dv/sva/*.sv dv/tb/*)
 
 $(BUILD)/tb/Vtb_top: $(TB_DEPS)
@@ -45,19 +49,27 @@ $(BUILD)/tb/Vtb_top: $(TB_DEPS)
 	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/tb --top-module tb_top -o Vtb_top \
 		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || (tail -40 $(BUILD)/tb/build.log; exit 1)
 
-# One test: make test TEST=name SEED=n. Without TEST, the whole regression.
+$(BUILD)/tb_dense/Vtb_top: $(TB_DEPS)
+	mkdir -p $(BUILD)/tb_dense
+	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/tb_dense --top-module tb_top -o Vtb_top -GFORMAT=1 \
+		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_dense/build.log 2>&1 || (tail -40 $(BUILD)/tb_dense/build.log; exit 1)
+
+# One test: make test TEST=name SEED=n [FORMAT=dense]. Without TEST, the whole regression.
 test:
 ifeq ($(TEST),)
-	$(MAKE) -j4 regress
+	$(MAKE) -j2 regress JOBS=4
 else
 	$(MAKE) test-one
 endif
 
-test-one: $(BUILD)/tb/Vtb_top
-	$(BUILD)/tb/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+TB_DIR := $(if $(filter dense,$(FORMAT)),tb_dense,tb)
 
-regress: $(BUILD)/tb/Vtb_top units
-	$(PYTHON) dv/run_regress.py --bin $(BUILD)/tb/Vtb_top --list dv/tests/regress.list \
+test-one: $(BUILD)/$(TB_DIR)/Vtb_top
+	$(BUILD)/$(TB_DIR)/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+regress: $(BUILD)/tb/Vtb_top $(BUILD)/tb_dense/Vtb_top units
+	$(PYTHON) dv/run_regress.py --bin $(BUILD)/tb/Vtb_top --dense-bin $(BUILD)/tb_dense/Vtb_top \
+		--list dv/tests/regress.list \
 		--units "$(UNITS)" --build $(BUILD)
 
 # Unit testbenches: dv/unit/<unit>/tb.f with top module tb_<unit>
@@ -65,7 +77,7 @@ units: $(addprefix unit-build-,$(UNITS))
 
 unit-build-%:
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
+	$(VERILATOR) $(VL_UNIT) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
 		-f dv/unit/$*/tb.f > $(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 
 unit: unit-build-$(UNIT)

@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a case they could show failing,
 with the fix now in the design and the test or run that covers it. A second
-review of the plan added rows 10 to 14. "Not written yet" means the covering
-test belongs to a part of the block that is not built yet.
+review of the plan added rows 10 to 14, and a code review of the first
+complete adapter added rows 15 to 22.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +41,7 @@ test belongs to a part of the block that is not built yet.
      - Absolute freed counts travel in a credit block in every NULL and NAK
        flit and in DATA_CREDIT flits, written by the retry unit at send time
        and removed before the parser.
-     - every top-level test (the PHY monitor checks every credit block and the bound between blocks); the scheduler unit testbench. Goodput with streams both ways: ``stream_goodput``, not written yet
+     - every top-level test (the PHY monitor checks every credit block and the bound between blocks); the scheduler unit testbench. Goodput with streams both ways: ``stream_goodput_16``, ``stream_goodput_8``, ``stream_goodput_4``
    * - 4
      - The transmit budget failed for two-word programs, held flits and
        marker collisions, and the second slot of a flit was framed at 9 cycles.
@@ -57,13 +57,13 @@ test belongs to a part of the block that is not built yet.
      - high
      - A table entry can take the slot length from a slot field, and the bulk
        move length can come from the record.
-     - formatter unit testbench (bulk length from the record count) and parser unit testbench (length from a field); ``stream_goodput`` not written yet
+     - formatter unit testbench (bulk length from the record count) and parser unit testbench (length from a field); ``stream_goodput_16``, ``stream_goodput_8``, ``stream_goodput_4`` (1 KB and longer packets)
    * - 6
      - A FEC-off chunk needed two microcode words, halving goodput.
      - medium
      - Insert takes its source from the accumulator, a record field or an
        immediate, so the chunk is one word.
-     - formatter unit testbench (FEC-off middle chunk is one word, one record per cycle); ``stream_goodput`` not written yet
+     - formatter unit testbench (FEC-off middle chunk is one word, one record per cycle); ``stream_goodput_16``, ``stream_goodput_8``, ``stream_goodput_4`` with FEC off
    * - 7
      - A 64-byte slot could span three flits, which neither the packing
        window nor the parser could reach.
@@ -77,13 +77,13 @@ test belongs to a part of the block that is not built yet.
      - The stream output closes an open packet with a truncated ``tlast``
        beat, and the stream input discards beats up to the ``tlast`` of a
        packet open at DOWN.
-     - stream unit testbench (link DOWN at every chunk position on both sides); top-level stream tests not written yet
+     - stream unit testbench (link DOWN at every chunk position on both sides); ``down_all_ports`` (a known issue, see the README)
    * - 9
      - The FEC mode could change in RECOVERY over a kept replay buffer, and
        stored flits would be replayed in the wrong layout.
      - medium
      - The FEC mode is latched at a fresh start and changes only through DOWN.
-     - lanes unit testbench (link-up with a new FEC mode while ACTIVE goes DOWN first); top-level test not written yet
+     - lanes unit testbench (link-up with a new FEC mode while ACTIVE goes DOWN first); ``fec_change_active``
    * - 10
      - Write data accepted ahead of its address was orphaned at DOWN, so the
        memory paired it with the next write's address and every later write
@@ -92,7 +92,7 @@ test belongs to a part of the block that is not built yet.
      - The manager drives W beats of a burst only once its AW is on AWVALID
        and holds that AW through DOWN until it is accepted. The subordinate
        accepts W beats only after their AW.
-     - rule in the ports RTL; ``write_orphan_down`` not written yet
+     - ``write_orphan_down``
    * - 11
      - Payload that matched a marker or training word was removed by the
        receiver, and each replay repeated the fault, so the link hung.
@@ -109,7 +109,7 @@ test belongs to a part of the block that is not built yet.
      - A lane fails only when more than ``MARKER_ERR_LIMIT`` (32) of 64
        consecutive marker checks fail, and the count restarts every window of
        64 markers.
-     - lanes unit testbench (long run at 1e-5 on every lane with no lane failed); ``ber_marker_window`` not written yet
+     - lanes unit testbench (long run at 1e-5 on every lane with no lane failed); ``ber_marker_window``
    * - 13
      - One slot per cycle limited 1 KB stream packets to 93.8% goodput,
        because the short last chunk used a whole cycle.
@@ -117,7 +117,7 @@ test belongs to a part of the block that is not built yet.
      - A stream chunk slot with full control (type 11) carries the tail of
        one packet and the head of the next, so chunks stay full while packets
        follow each other.
-     - stream unit testbench (1 KB packets back to back need 97.0% of slot capacity with FEC on and 97.2% with FEC off, counted in slot bytes); ``stream_goodput`` not written yet
+     - stream unit testbench (1 KB packets back to back need 97.0% of slot capacity with FEC on and 97.2% with FEC off, counted in slot bytes); ``stream_goodput_16``, ``stream_goodput_8``, ``stream_goodput_4``
    * - 14
      - After a reset of one adapter alone, its own AXI memory could return old
        data for a new read, and a cut-off write burst took its last beats from
@@ -126,3 +126,74 @@ test belongs to a part of the block that is not built yet.
      - The specification requires the logic attached to an adapter's ports to
        be reset with it, and the testbench resets them together.
      - ``reset_mid_traffic`` and ``fresh_start_reset`` reset each adapter together with its host and memory models
+   * - 15
+     - ``phy_tx_ready`` ran combinationally through the lanes transmit
+       logic, the retry multiplexer and the formatter's packing window, so the
+       block met its clock only if the PHY drove the port from a register.
+     - high
+     - A one-flit hold register in front of the lanes flit register makes
+       ``lan_rty_ready_t3`` a function of flops only. ``phy_tx_ready`` now
+       reaches only the load enables of the lanes transmit registers, and an
+       idle link still passes a flit straight into the flit register.
+     - ``tx_ready_throttle``; ``latency``; lanes unit testbench (ready at 1 in 2, 4 and 8 cycles and at random, every flit checked once and in order)
+   * - 16
+     - With a credit block due every 16 flits, back-to-back full stream chunks
+       waited a cycle whenever a block was reserved, and that flit carried only
+       the block (0.943 records a cycle), below the 95% goodput target.
+     - high
+     - The packing window holds three payloads, so a full chunk straddles
+       around the 7-byte block instead of waiting. A slot whose part in the
+       new flit would run past its end starts after the block, leaving 1 to 6
+       bytes of padding. A DATA flit carries a block only when a freed count
+       has moved since the last block sent.
+     - formatter unit testbench (0.993 records a cycle with blocks due every 16 flits, every flit full); ``stream_goodput_16``, ``stream_goodput_8``, ``stream_goodput_4``
+   * - 17
+     - One bit error in a training, deskew or CONFIG word, or in the first
+       marker after CONFIG, sent the link DOWN. At 1e-5 about one bring-up in
+       170 failed.
+     - medium
+     - Framing starts when more than half of the good lanes show the
+       first marker, and a deskew target word that fails its check flushes
+       the deskew FIFOs and picks a new target. A lane that keeps failing is
+       dropped by the lane health rules.
+     - ``bringup_bit_errors``, ``bringup_ber``; lanes unit testbench (one error aimed at each training, deskew and CONFIG word and the first marker, and 50 bring-ups at 1e-5)
+   * - 18
+     - ``LANE_CORR`` counted flit words, which equal physical lanes only at
+       16 lanes without repair or reversal, so after a repair it pointed at
+       the wrong wire.
+     - low
+     - The lanes unit reports the physical receive lane of every flit
+       word (``rx_word_lane``), and the register file adds each corrected
+       word to the counter of that lane.
+     - ``lane_corr_physical``; lanes unit testbench (map checked after every bring-up and recovery); ports unit testbench
+   * - 19
+     - When a receiver dropped below 4 good lanes, its peer reached DOWN only
+       through its own training timeout.
+     - medium
+     - A side that goes DOWN from a training state sends notice words on
+       all 18 lanes for 16 beats. A training peer goes DOWN once 3 lanes see 4
+       notices in a row, and an ACTIVE peer at its next marker beat.
+     - ``peer_down_below_4``; lanes unit testbench (degrade below 4 lanes, bound checked, neither side times out)
+   * - 20
+     - A branch of the retry unit's replay state could never be taken, so its
+       mutant could only be waived.
+     - low
+     - The branch is removed. The retry checker asserts its invariant: a
+       held flit implies a replay, no new data is taken during a replay, and
+       a replay with no flit held has a flit left to read.
+     - retry unit testbench with the retry checker (seeds 1 to 40); the mutant row left the table with its line
+   * - 21
+     - The top-level testbench took 18 minutes to build, nearly all of it one
+       C++ function holding every test and every firmware call inlined, so CI
+       ran twice as long as it aims to.
+     - low
+     - Each test runs in its own initial block, firmware calls go to one bus
+       process per adapter, Verilator's output is split, and the testbenches
+       are compiled at ``-O0``, which measured fastest in total.
+     - ``.ci/run`` time in the README
+   * - 22
+     - The stream chunker and the stream output each had their own copy of
+       the byte ring with its write rotator.
+     - low
+     - One module (``ura_prt_strm_ring``) serves both.
+     - stream unit testbench; ``stream_random``

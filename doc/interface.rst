@@ -88,6 +88,20 @@ The AXI4 and AXI4-Stream ports follow the AMBA rules: a transfer happens in a
 cycle where valid and ready are both high, and a source holds its payload
 stable while valid is high and ready is low.
 
+The stream input removes every byte whose ``tkeep`` bit is low, wherever it
+sits in the beat, and a beat with no kept bytes is allowed. A packet's
+timestamp is ``tuser`` of its first beat, and ``tuser`` of its other beats is
+ignored. The stream output delivers each packet as its kept bytes, in order,
+in 64-byte beats. Every beat but the last of a packet has all ``tkeep`` bits
+set, and the last has the low ``n`` bytes kept (``n`` from 1 to 64) and the
+rest of ``tdata`` zero. ``tuser`` carries the packet's timestamp on every beat.
+A packet with no kept bytes comes out as one beat with ``tlast`` set and
+``tkeep`` zero. For example, a 150-byte packet comes out as two full beats and
+a last beat with ``tkeep`` 0x3F_FFFF.
+
+The message ports carry one 64-bit word per transfer, and messages arrive at
+the far ``msg_out`` in the order they were taken at ``msg_in``.
+
 Flits
 -----
 
@@ -196,14 +210,49 @@ The credit block is 7 bytes at payload bytes 0 to 6. Byte ``c`` is the count,
 mod 256, of records the sender has freed from its receive queue of channel
 ``c`` (channels in the order AR, AW, W, R, B, STRM, MSG) since the last fresh
 start. It is written when the flit is sent, replays included. Every NULL and NAK
-flit carries one. Under load, a DATA flit becomes a DATA_CREDIT flit when a
-freed count has grown by a quarter of its queue depth since the last block
-sent, or when ``CREDIT_INTERVAL`` DATA flits have been sent without one. The
-formatter decides this when it opens a flit, up to two flits ahead of the one
-being sent, and moves the block one flit later when a straddling slot would not
-fit beside it, so at most ``CREDIT_INTERVAL + 3`` new DATA flits are sent in
-a row without a credit block. Replayed flits keep the type they were first sent
-with and are not counted.
+flit carries one.
+
+A DATA flit carries a block only when one is due. The sender keeps the counts
+of the last block it sent, in a flit of any type, and counts the new DATA flits
+it has sent since then. Replayed flits and DATA_CREDIT flits are not counted,
+and a replayed flit keeps the type it was first sent with. A block is due while
+either of these holds:
+
+* a freed count exceeds its value in the last block by at least a quarter of
+  its queue depth (4 for AR, AW, B and MSG and 16 for W, R and STRM at the
+  default depths);
+* at least ``CREDIT_INTERVAL`` new DATA flits have been sent since the last
+  block, and some freed count differs from its value in that block.
+
+Counts only grow, so a block that is due stays due until the next block is
+sent. When no freed count moves, as on a one-way stream with an idle return
+path, DATA flits carry no block at all.
+
+The formatter makes the choice when it opens a DATA flit, that is when it
+writes the first slot byte into it. If a block is due and no flit it opened
+earlier is still waiting with a block, the new flit becomes a DATA_CREDIT flit
+and its slot bytes start at payload byte 7. A slot that opens the flit by
+straddling into it from the previous flit continues at byte 7, around the
+block. If the part of that slot in the new flit would then run past its end
+(the part is longer than the payload less 7 bytes), the whole slot starts at
+byte 7 of the new flit instead, and the 1 to 6 bytes it leaves at the end of
+the previous flit are NOP padding. No slot spans more than two flits.
+
+When a block becomes due, at most three flits that the formatter has opened are
+still unsent, so at most three more new DATA flits go out before the
+DATA_CREDIT flit. Here a flit is sent when the retry unit hands it to the
+lanes unit. Ahead of it, the lanes unit can still hold one whole flit in its
+flit register and the last beat of another in the PHY output register, so at
+the PHY the rule reads as follows. Number the new DATA flits sent since the
+last block 1, 2 and so on. If flit ``k`` carries no block and ``k`` is greater
+than ``CREDIT_INTERVAL + 3``, then in the cycle the PHY took the last beat of
+flit ``k - 6`` every freed count equalled its value in the last block, and none
+had grown by a quarter. While a flit with a block waits, up to four opened flits
+can be unsent, so a DATA_CREDIT flit numbered 5 or higher was opened after the
+last block was sent, and a block was due against that last block when it was
+opened. For example, with ``CREDIT_INTERVAL`` at 16 and streams in both
+directions, at most 19 DATA flits pass between blocks, and a block costs 7
+payload bytes, or at most 13 with padding.
 
 Slots
 -----
@@ -316,6 +365,24 @@ chunk byte ``split``, with its 8-byte timestamp first. Bytes before ``split``
 end the previous packet. ``eop`` means the last byte of the chunk ends a packet. A packet's timestamp
 always lies wholly inside the chunk that starts the packet, and a chunk with
 ``sop`` and ``split`` zero is sent only when no packet is open.
+
+Where a packet is cut into chunks depends on when its beats reach the stream
+input, so the chunk sequence is not a function of the packets alone. For
+example, a packet tail is joined to the next packet's head only if that head
+has arrived when the tail is cut. A receiver takes any chunk sequence that
+follows the rules above, and a checker must rebuild packets from the chunks
+rather than predict the chunks. The sender also keeps to these rules:
+
+* a chunk with ``count`` zero (a first or middle chunk) never holds the last
+  byte of a packet;
+* a join (``sop`` with ``split`` nonzero) holds at most 40 tail bytes with FEC
+  on and 46 with FEC off, so the next timestamp fits;
+* the last byte of a packet is never sent without ``eop``.
+
+With packets offered back to back faster than the link drains them, the
+chunks of a long packet are a first chunk, middle chunks, and a tail that is
+joined to the next head or sent as a last chunk, as ``doc/stream.rst``
+describes with an example.
 
 Default slot layouts
 ~~~~~~~~~~~~~~~~~~~~
@@ -488,7 +555,8 @@ Spare lanes not in use carry zero words between markers.
      - XOR of all bytes of all words sent on that lane since the previous marker
 
 The training, deskew and CONFIG words and their exchange are described in the
-lanes unit notes (``doc/lanes.rst``). In DOWN the transmit lanes send zero words.
+lanes unit notes (``doc/lanes.rst``). In DOWN the transmit lanes send zero words,
+except for the link-down notice below.
 
 Link states
 -----------
@@ -501,7 +569,7 @@ Link states
      - behaviour
    * - DOWN
      - 0
-     - after reset or a link-down request. Transmit lanes send zero. Sequence numbers, ACK state, replay buffer, credit and freed counts, queues and parser state are cleared
+     - after reset or a link-down request. Transmit lanes send zero, after a notice when DOWN was reached while training. Sequence numbers, ACK state, replay buffer, credit and freed counts, queues and parser state are cleared
    * - TRAIN
      - 1
      - training words with physical lane numbers on all 18 lanes, per-lane pattern lock, lane reversal found from the numbers
@@ -526,6 +594,22 @@ a restarted peer. The FEC mode is latched at a fresh start. A CONFIG carrying
 another FEC mode sends both sides to DOWN, and ``ura_link_up`` with a new FEC
 mode while the link is up takes it DOWN first. A side that does not reach
 ACTIVE within ``TRAIN_TIMEOUT`` cycles goes to DOWN.
+
+A side that goes DOWN from TRAIN, DESKEW, CONFIG or RECOVERY because its
+receiver is left with fewer than 4 good lanes, because of a FEC mode mismatch
+or because of the training timeout sends link-down notice words (tag 0x2B, its
+physical lane number in bits 23:19, a beat count in bits 15:8 and the CRC-8 of
+the training words) on all 18 lanes for 16 beats. A peer in TRAIN, DESKEW,
+CONFIG or RECOVERY that receives 4 of them in a row on 3 or more lanes goes to
+DOWN within 3 beats plus 4 cycles after the first notice word of the third
+such lane is on its ``phy_rx_data``, so the DOWN actions run on both sides. A peer still ACTIVE
+goes to DOWN at its next marker beat. A link-down request, a protocol error
+and a DOWN from ACTIVE send no notice.
+
+An ACTIVE side takes its peer as DOWN or reset at a marker beat where 3 or more
+lanes carry no marker and fewer than 3 lanes carry one. When several lanes fail
+at once while 3 or more still carry markers, they are lane failures, and the
+link goes to RECOVERY and degrades or goes DOWN by the rules above.
 
 Retry
 -----
@@ -597,6 +681,42 @@ When the link goes to DOWN with transfers outstanding:
   Messages already offered at ``msg_out`` stay there until taken. The stream output
   closes an open packet with a ``tlast`` beat counted as truncated, and the
   stream input discards beats up to the ``tlast`` of a packet that was open.
+  The closing beat carries one zero byte (``tkeep`` 1) and the packet's
+  timestamp, and it follows any beat already waiting on ``m_axis_tvalid``.
+  A packet is open at the output once a beat of it without ``tlast`` has been
+  offered. Packets that had not started on ``m_axis`` are dropped whole. The
+  first beat taken at the input after a link-down, or after the discarded
+  ``tlast``, starts a new packet. Around a link-down a packet may be lost or
+  truncated, but packets are never merged, repeated or reordered, and which
+  packets in flight survive is free.
+
+The drop counters count as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - adds one for
+   * - ``STRM_IN_DROPS``
+     - every beat taken at ``s_axis`` and discarded, and every link-down that
+       finds accepted stream data not yet passed to the scheduler
+   * - ``STRM_OUT_DROPS``
+     - every link-down that finds received stream data not yet fully
+       offered on ``m_axis``, and every stream record dropped at the output
+       (received while DOWN, or continuing no open packet)
+   * - ``STRM_TRUNC``
+     - every packet closed early with the one-byte ``tlast`` beat
+   * - ``MSG_DROPS``
+     - every message lost: taken at ``msg_in`` while DOWN, held in the input
+       register at a link-down, or received behind the message on ``msg_out``
+       at a link-down
+
+These counters cover data lost at the ports. Records that a link-down
+clears from the transmit and receive queues, or that were in flits not yet
+delivered, are not counted, because no side can tell which of those the peer
+had already taken. For example, with both ports idle and the queues empty,
+``MSG_DROPS`` equals the messages taken at ``msg_in`` while the link was
+DOWN. The stream counters count events, not bytes.
 
 A reset of one adapter alone takes it to DOWN with its transmit lanes sending
 zero. The reset must also reset the AXI, stream and message logic attached to
@@ -604,7 +724,10 @@ that adapter's ports, because the adapter keeps no record of the transfers
 that logic has in progress (a memory still holding a read response for the old
 session would otherwise return it for a new read). The peer sees markers stop,
 goes to DOWN and completes its outstanding transfers as above. No port accepts
-a transfer while ``rst_n`` is low. After reset, firmware brings the link up
+a transfer while ``rst_n`` is low, nor in the first cycle after it rises, and
+no port offers one in those cycles. A transfer offered in that first cycle is
+taken in a later cycle, and an APB access whose setup phase falls in it
+completes normally. After reset, firmware brings the link up
 again on both sides.
 
 Registers
@@ -684,11 +807,15 @@ An access to an address not listed gets PSLVERR.
    * - 0x080 + 4l
      - ``LANE_CORR[l]``
      - RO, write clears
-     - corrected symbols on physical lane ``l`` (0 to 17)
+     - flit words received on physical lane ``l`` (0 to 17) with at least one corrected symbol, so two corrected bytes in one word add one. A word counts on the lane that carried it under the receive map in use (width, spare repair and reversal), so a lane out of use never counts
    * - 0x0C8 + 4l
      - ``LANE_MARKER_ERR[l]``
      - RO, write clears
      - marker check failures on physical lane ``l``
+   * - 0x110 to 0x11C
+     - drop counters
+     - RO, write clears
+     - ``STRM_IN_DROPS``, ``STRM_OUT_DROPS``, ``STRM_TRUNC``, ``MSG_DROPS``, in that order (see `Errors and reset`_)
    * - 0x800 + 0x40i
      - ``PRS_CTRL[i]``
      - RW

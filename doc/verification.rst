@@ -28,16 +28,38 @@ Testbench structure
        delivers each taken word on its receive lane after a per-lane skew of 0
        to 3 cycles, keeping each lane in order. It can damage words on the
        way (see `Error injection`_) and counts the flits it damaged. All
-       damage is off unless a test turns it on
+       damage is off unless a test turns it on. It can also thin
+       ``phy_tx_ready`` at random, on top of the rate pattern
    * - ``ura_tb_axi_host``
-     - issues reads with random AR gaps and random RREADY stalls, hands every
-       accepted AR and every R beat to the model, and checks that the
-       subordinate accepts nothing while its adapter is in reset
+     - issues reads and writes with random AR, AW and W gaps and random
+       RREADY and BREADY stalls, up to 32 of each outstanding. W beats follow
+       AW order, and a share of bursts offer their first W beat before their
+       AW. It hands every accepted AR, AW and W beat and every R beat and B
+       to the model, checks that R and B hold still until taken, that no W
+       beat is taken before its AW, and that the subordinate accepts nothing
+       while its adapter is in reset
    * - ``ura_tb_axi_mem``
      - answers reads in order per ID with data that is a fixed function of
        side and byte address, with random ARREADY stalls, RVALID gaps and
        start delays. It picks a random ID among the bursts ready to go, so
-       bursts of different IDs come back out of issue order
+       bursts of different IDs come back out of issue order. Writes get random
+       AWREADY and WREADY stalls, and B responses come back after a random
+       delay in any order across IDs. Pages with address bits 47:46 both set
+       answer DECERR, so a response is seen to travel back unchanged. It
+       takes W beats only for an accepted AW and fails a WVALID with no AW
+       accepted or on AWVALID
+   * - ``ura_tb_stream_src``
+     - one per side on ``s_axis``. Sends packets of a set length, either
+       dense (every byte lane kept, the last beat packed from byte 0) or
+       sparse (a random set of byte lanes per beat, some beats with none, and
+       now and then a ``tlast`` beat with no bytes). ``tuser`` carries the
+       timestamp on the first beat and random values on the others
+   * - ``ura_tb_stream_sink``
+     - one per side on ``m_axis``, with random TREADY stalls. Hands every beat
+       to the model and checks that a beat holds still until taken
+   * - ``ura_tb_msg``
+     - one per side on the message ports, with random gaps on ``msg_in`` and
+       random stalls on ``msg_out``
    * - ``ura_tb_fw``
      - APB tasks ``apb_read`` and ``apb_write`` and the firmware calls
        ``ura_link_up``, ``ura_link_down``, ``ura_parse_slot`` and
@@ -49,7 +71,9 @@ Testbench structure
        It locks onto the first marker beat after the link is ACTIVE, checks
        every later marker (tag, lane number, count, XOR check byte) at its
        fixed beat position, rebuilds flits from the flit beats and hands them
-       to the flit checker. It also counts flit words that look like marker,
+       to the flit checker through the transmitter's lane map at 16, 8 or 4
+       lanes. It follows a recovery by locking again on the next marker beat
+       (see `Lane tests`_). It also counts flit words that look like marker,
        training, deskew or CONFIG words, per lane
    * - ``ura_tb_pkg``
      - the register map, GF(2^8) arithmetic and the FEC encoder, slot
@@ -88,9 +112,27 @@ specification guarantees.
      - every AR handshake at the far memory, in exactly the order the host
        issued them, all ten attributes compared
    * - slot on the lanes, per direction and channel
-     - the host's AR handshake (AR slots) or the memory's R handshake (R slots)
+     - the host's AR, AW and W handshakes, the memory's R and B handshakes and
+       the message input's handshake
      - every slot the flit checker parses, byte for byte against the default
-       layout encoding of the expected record
+       layout encoding of the expected record. Stream slots are checked as
+       chunks (see `Stream`_)
+   * - write outstanding at a host, per side
+     - the host's AW handshake
+     - every B at that host. The B must belong to the oldest write of its ID,
+       come after that write's last W beat and carry the far memory's
+       response
+   * - AW and W beat at the far manager, per direction
+     - the host's AW and W handshakes
+     - every AW and W handshake at the far memory, in host order. A W beat
+       must carry the same strobes and last flag, and the same data in every
+       strobed byte lane
+   * - packet, per direction
+     - the stream source's first beat, growing with every beat it sends
+     - every chunk slot on the lanes and every beat at the far sink
+   * - message, per direction
+     - the message input's handshake
+     - every ``msg_out`` handshake at the far side, in order
 
 The flit checker parses the slot stream across flits in sequence order. It
 skips the credit block of DATA_CREDIT flits, follows slots that straddle two
@@ -105,12 +147,29 @@ receiver with a full payload FIFO drops and NAKs. A replayed DATA flit must
 fall within the last 63 sequence numbers and repeat its first payload byte for
 byte, except for the credit block of a DATA_CREDIT flit.
 
-The formatter may open a flit up to two flits ahead and may move a credit
-block one flit later, so the specification allows at most ``CREDIT_INTERVAL +
-3`` DATA flits in a row without a credit block. The checker counts every DATA
-flit sent, replays included, and restarts the count at every NULL, NAK or
-DATA_CREDIT flit. The limit comes from the ``CREDIT_INTERVAL`` value the test
-programs (16 after reset), and no run can change it.
+The credit block rule of the specification is checked in two parts. The
+checker numbers the new DATA flits since the last block of any flit type.
+Replayed flits are not numbered, and only those that carry a block restart the
+numbering.
+
+* A new DATA_CREDIT flit numbered 4 or more was opened after the last block
+  went out, so that block is the one it was due against. Its counts must differ
+  from that block, and up to ``CREDIT_INTERVAL`` one of them must have grown by
+  a quarter of its queue depth.
+* A new DATA flit numbered k without a block means that no block was due when
+  flit k-3 was sent. The freed counts inside the sender are not visible, so we
+  take as their lower bound the records its ports have taken from its receive
+  queues (AR, AW and W at the manager, R beats at the host), as the model
+  counted them when flit k-5 was on the lanes. A flit leaves the retry unit at
+  most two flits before it reaches the lanes, so those records were freed
+  before flit k-3 was sent. If one count has passed its value in the last block
+  by a quarter of the depth, or, for k over ``CREDIT_INTERVAL + 3``, at all,
+  the test fails. B, stream and message counts are left out, because their
+  ports also complete transfers without the link.
+
+The longest runs of DATA flits without a block, with and without replays, are
+printed at the end of every test. They have no bound of their own, since a
+one-way stream with an idle return path sends no block at all.
 
 Credit is checked from the wire alone. For each channel the checker counts
 the slots sent in one direction and follows the freed counts in the credit
@@ -161,6 +220,17 @@ before damaging it. Any of these can be combined.
        one match in every n, up to a count
    * - stuck lanes
      - a lane that carries one fixed word
+   * - dead lanes
+     - a lane whose valid stays low, so its words never arrive
+   * - lane failure
+     - a lane becomes stuck or dead now or at a chosen cycle
+   * - aimed word error
+     - one bit flipped in the first word on a chosen lane whose masked bits
+       match a value, in any link state (training, deskew and CONFIG words,
+       the first marker)
+   * - lane damage
+     - one bit flipped in the word of every flit that uses a chosen transmit
+       lane, so each such flit has one correctable symbol
    * - lane reversal
      - transmit lane l arrives on receive lane 17-l
 
@@ -186,6 +256,46 @@ corrections lie between the damaged ways of correctable flits and all ways
 with a single damaged symbol, and that the drops are at least the flits the
 channel made uncorrectable.
 
+Stream
+------
+
+A packet's chunk bytes are its 8-byte timestamp followed by its kept bytes in
+order. The flit checker reads the length of a last or full-control chunk from
+its count once its first three bytes have arrived, then hands every stream slot
+to the model. The model checks the slot header against the default layout
+(``sop`` alone in a first chunk, ``eop`` and a count of 1 to 49 or 55 in a last
+chunk, a count of 1 to 48 or 54 and a ``split`` inside the chunk in a
+full-control chunk, the byte 56 field zero), the slot length against the
+count, and every chunk byte against the packet. A packet must end exactly
+where an ``eop`` or a ``split`` says, a new packet may start only where no
+packet is open, and its timestamp must lie wholly inside the chunk. Which
+chunk kind the input picks for a given packet depends on timing, so the model
+accepts any kind that follows these rules.
+
+At the sink every beat must carry the packet's timestamp in ``tuser``, every
+beat but the last must keep all 64 bytes, the last must keep bytes packed from
+byte 0, and the bytes must match the packet. ``tlast`` must come exactly after
+the packet's last byte, except for a packet that was in flight when the link
+went DOWN, which may end early.
+
+Reset and link DOWN with every port busy
+----------------------------------------
+
+When a side is reset or the link goes DOWN, every expectation in flight
+becomes optional. A read or write outstanding at a host may then complete
+normally or with SLVERR, and an OKAY response more than two cycles after its
+side's firmware has read DOWN fails the test. Reads must stay SLVERR once one
+beat was. Packets and messages in flight may be lost, and a packet open at the
+sink may end early with ``tlast``. Transfers a side accepts while its link is
+known to be DOWN must complete with SLVERR (AXI) or never arrive (stream and
+messages). At the far memory a W beat with all strobes clear is accepted in
+place of an expected beat once the link is lost, and after one such beat every
+later beat of that burst must have its strobes clear too. The memory keeps
+checking that an AW on AWVALID stays until it is taken.
+
+The specification says that stream and message data dropped at DOWN is
+counted but names no register for it, so no test reads such a count.
+
 Reset
 -----
 
@@ -200,6 +310,231 @@ read on ARVALID for the first cycle after reset ends. Its link is DOWN, so
 that read must complete with SLVERR on every beat. After the surviving side
 has drained and reads DOWN with ``IRQ_STATUS.LINK_DOWN`` set, both sides are
 brought up again and traffic is checked as in the other tests.
+
+Dense format set
+----------------
+
+``tb_top`` has a ``FORMAT`` parameter that it passes to both adapters, and a
+second build with ``-GFORMAT=1`` runs the same tests with the dense set. The
+firmware then writes the dense entries of the formatter notes over the default
+table, and the flit checker turns every expected slot into its dense form
+before comparing. The model keeps predicting default slot images, because the
+dense layouts carry the same records and stream slots are the same in both
+sets. A dense short AR or AW slot (type 12 or 13) is sent only when address
+bits 63:32, qos and region are all zero, so random reads reach it rarely.
+
+Formatter and parser testbench
+------------------------------
+
+``make unit UNIT=fmtprs`` connects the formatter to the parser the way the
+link does, without the retry and lane units in between. Both format sets are
+built in (``FORMAT`` selects them at elaboration, and the formatter has no
+way to load another ROM image), and the one not under test is held down. The
+parser table is written over APB through the register file, whose link state
+input the testbench drives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - part
+     - job
+   * - microcode model
+     - runs every record through the programs of the formatter notes, written
+       out word by word in the testbench (the AXI and message words that the
+       notes give only as layouts are written to match them), with its own
+       interpreter of the word fields. Every slot it makes is compared with an
+       encoder of the layout tables before it is used
+   * - flit model
+     - takes the front flit at random or held rates, raises
+       ``rty_fmt_credit_due`` at random and lowers it after a flit with a block,
+       fills the credit block with random bytes and queues the payload for the
+       parser, writing it only while ``prs_rty_room_r4`` is high
+   * - slot check
+     - rebuilds the slot stream from the flits taken and compares every byte
+       with the model's slots, in order. Padding after a NOP and payload bytes
+       past the payload length must be zero. A block may only come while one
+       is due, and at most three flits go out without one after it is raised
+   * - record check
+     - every parser record is compared with a parser model of the table as
+       written (length, channel, eight fields, next state)
+   * - table check
+     - every write is read back and compared with ``csr_prs_table``
+
+Each of the four runs (default and dense set, FEC on and off) goes through
+these steps:
+
+1. The default or dense table is written. Writes while the link is in each
+   state other than DOWN, and ``PRS_CTRL`` writes with ``LEN_BASE`` 59 to 63,
+   must get PSLVERR and change nothing. ``LEN_BASE`` 52 and 58 are taken in
+   both FEC modes.
+2. 600 random records of every kind, including all four stream chunk kinds
+   and counts near the top of their range, with random gaps, take rates,
+   parser write rates and credit requests. Every record must come out equal
+   to the one that went in.
+3. An offset sweep places a full-payload stream chunk, a partial W slot, a B
+   slot and a long message slot at every payload offset. Filler slots are
+   sent with the take held so that they pack without padding. This puts a
+   field insert across the flit boundary (partial W at the last two bytes, B
+   at the last byte, the FEC-off chunk tail inserts at offsets 1 to 4).
+4. Three random legal tables, 400 records each. Both states get every entry,
+   the length may come from the type nibble, fields may be narrowed or
+   dropped, and the next state is random, so the state changes on most slots.
+5. Four protocol errors: every entry of one channel left invalid, a state 1
+   entry left unprogrammed after an AR that sets state 1, a slot type of 14
+   or 15 written into a slot start on the way to the parser, and an R entry
+   with a length of zero. The records before the bad slot must come out, none
+   after it, ``bad_slot`` or ``bad_length`` must pulse once, and
+   ``IRQ_STATUS.PROTOCOL_ERROR`` and ``PROTOCOL_ERRORS`` must show it.
+
+The testbench prints how often each word operation ran. Every operation
+(extract, insert from the record, the accumulator and an immediate, mask,
+add, compare-branch taken and not taken, count branch taken and not taken)
+runs in the dense set, and the run fails if one never does. No count reaches
+its saturation value, because the stream front end never asks for more than
+a chunk holds.
+
+Seeds 1 and 2 pass. Every slot kind of the sweep was placed at every payload
+offset in all four runs, at most three flits went out after a block was
+requested and before it came, and 24 to 28 slots per seed put a field insert
+across the flit boundary. The dense top-level build and the top-level tests
+with the new credit checks have not been run yet.
+
+Lane tests
+----------
+
+The lane tests bring the link up themselves with ``ura_link_up(lanes,
+spare_mask, fec)`` on both sides, as firmware would, and then fail lanes
+under read traffic in both directions. A failed lane is a transmit lane whose
+word the channel replaces with a fixed word (zero or random) or whose valid it
+holds low, now or from a chosen cycle on. The reference model and the flit
+checker stay as they are through a recovery, so every read must still
+complete with OKAY and the right data, every AR must reach the far memory
+once and in order, and every replayed flit must repeat its first payload.
+
+The monitor and the channel need the transmitter's lane map to rebuild flits.
+The specification does not give it in ``doc/interface.rst``, so the tests use
+the reading of "repaired onto enabled spares by shifting" and "degrades to 8
+or then 4 good lanes, chosen in order" below, and a flit check failure right
+after a recovery can mean that the design reads these rules another way.
+
+* The usable lanes are the good transmit lanes 0 to 15 and the enabled spares
+  (lane 16 for ``SPARE_MASK`` bit 0, lane 17 for bit 1), in ascending order.
+* The width is 16 when there are at least 16 usable lanes and the cap allows
+  it, else 8 when there are at least 8, else 4 when there are at least 4. With
+  fewer than 4 the direction goes to DOWN.
+* Logical lane ``k`` is the ``k``-th usable lane.
+* Lane reversal happens in the channel, after the transmitter, so it does not
+  change the map. A failed transmit lane ``t`` is receive lane ``17 - t``
+  when the channel reverses.
+
+A new map takes effect at the first marker beat after the transmitter has
+left the flit framing. The monitor sees the transmitter leave when a beat
+carries training, deskew or CONFIG words with good check bytes on at least 16
+of the 18 lanes, or when the marker position holds such words or zero
+words. A flit cut short by the recovery is not checked, because the receiver
+never takes it and it is replayed after the recovery. In tests outside this
+group, a transmitter leaving the framing fails the test. Both directions must
+leave the framing and lock again for each lane event, both sides must read
+ACTIVE, and then ``LINK_STATUS`` must show the expected ``TX_WIDTH``,
+``RX_WIDTH`` and ``RX_REVERSED`` and ``LANE_GOOD`` must show exactly the
+failed lanes, in receive lane numbers. ``RECOVERIES`` must equal the number of
+lane events on both sides, ``IRQ_STATUS.RECOVERY`` must be set and
+``IRQ_STATUS.LINK_DOWN`` clear. The test then clears ``RECOVERIES``, since the
+common end check wants it zero.
+
+Spare lanes that are not in use must carry zero words in flit beats. Lanes 0
+to 15 that are not in use at 8 or 4 lanes are not checked, since the
+specification does not say what they carry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it checks
+     - status
+   * - ``degrade_16_to_8``
+     - spares enabled, three lanes fail one at a time in each direction under
+       traffic: two repairs onto the spares, then 8 lanes
+     - not yet run
+   * - ``degrade_8_to_4``
+     - no spares, one failure (8 lanes) and then eight lanes at once (4 lanes)
+       in each direction under traffic
+     - not yet run
+   * - ``repair_one_spare``
+     - one spare enabled at random, one failure per direction, 16 lanes kept
+     - not yet run
+   * - ``repair_two_spares``
+     - two failures per direction, one at a time, 16 lanes kept
+     - not yet run
+   * - ``fail_no_spare``
+     - no spares, one failure per direction degrades it to 8 lanes
+     - not yet run
+   * - ``reversal``
+     - both directions reversed, then each alone, then both at 8 lanes, with
+       ``RX_REVERSED`` checked on both sides
+     - not yet run
+   * - ``reversal_repair``
+     - both directions reversed, repairs in both, including transmit lane 0,
+       which arrives next to the spares
+     - not yet run
+   * - ``skew_each_lane``
+     - 3 cycles of skew on each of the 18 lanes in turn with the others at 0,
+       and the reverse, at 16, 8 and 4 lanes
+     - not yet run
+   * - ``lane_fail_mid_replay``
+     - ``MARKER_INTERVAL`` 8, ``MARKER_ERR_LIMIT`` 1, A->B at one ready in 8.
+       A DATA flit and its first NAK are lost, and a lane fails while A
+       replays the window. The last DATA flit before the recovery must be a
+       replay short of the window end, and flits sent before must be sent
+       again at 8 lanes after it (up to three attempts to place the failure)
+     - not yet run
+   * - ``recovery_full_queues``
+     - host A stalls RREADY and memory A stalls ARREADY until side A's R and
+       AR receive queues hold 64 and 16 records (counted from the wire), then
+       a lane fails in each direction in turn
+     - not yet run
+   * - ``fec_change_active``
+     - ``ura_link_up`` with FEC off at side A while ACTIVE with FEC on and
+       reads in flight. Both sides must reach DOWN without the training
+       timeout (``TRAIN_TIMEOUT`` 40,000), every read must complete, and the
+       link then comes up with FEC off, latched, and carries traffic
+     - not yet run
+   * - ``tx_ready_throttle``
+     - ready one cycle in 8, 4 and 2 and at random, with different patterns
+       per direction, at 16, 8 and 4 lanes
+     - not yet run
+   * - ``bringup_ber``
+     - 50 bring-ups with random errors at 1e-5 on every lane, each reaching
+       ACTIVE at 16 lanes with every lane good and no return to DOWN
+     - not yet run
+   * - ``bringup_bit_errors``
+     - the training and deskew word kinds and every distinct CONFIG word seen
+       on one lane in a clean bring-up, and the first marker, each hit by one
+       bit error in its own bring-up, which must reach ACTIVE at 16 lanes
+       without DOWN
+     - not yet run
+   * - ``lane_corr_physical``
+     - both directions reversed and a spare in use after a repair. Bit errors
+       on transmit lane 16 and then on a random lane in use must move only
+       ``LANE_CORR[17 - t]`` at the receiver, by exactly the damaged flits
+     - not yet run
+   * - ``peer_down_below_4``
+     - no spares, A->B goes to 8 and then 4 lanes, then the last 4 fail with
+       reads outstanding at both hosts. Both ``LINK_DOWN`` interrupts must
+       rise within two marker periods of each other, and both hosts must see
+       SLVERR
+     - not yet run
+   * - ``ber_marker_window``
+     - 200,000 cycles of traffic at each width with random errors at 1e-5 on
+       every lane, no recovery, every lane good, and some marker check
+       failures counted
+     - not yet run
+
+The peer bound in ``peer_down_below_4`` is two marker periods, the time in
+which a peer must recognize training words in a recovery, because
+``doc/interface.rst`` gives no bound for DOWN.
 
 Test plan
 ---------
@@ -302,53 +637,80 @@ Test plan
        FEC on) in both directions. The link must stay ACTIVE with no marker
        error, drop or recovery
      - passes, complete after 2 rounds
+   * - ``writes_random``
+     - 300 random writes from each side (every burst type, lengths to 32
+       beats, sizes to 16 bytes, full and random strobes) and eight 256-beat
+       bursts, with random gaps and stalls on AW, W, B and at the memory and
+       a share of W beats offered before their AW. Then short writes over
+       256 IDs with slow responses, where each host must reach 32 writes
+       outstanding
+     - not run yet
+   * - ``writes_narrow_strobes``
+     - FIXED, INCR and WRAP writes at every size up to 16 bytes with random
+       strobes inside the active byte lanes (all-clear beats included), and
+       150 more narrow writes per side
+     - not run yet
+   * - ``reads_writes_both_ways``
+     - 300 reads and 300 writes from each side at once with backpressure
+     - not run yet
+   * - ``stream_random``
+     - 260 packets of 1 to 3,000 bytes each way with sparse ``tkeep``, null
+       beats and empty ``tlast`` beats, source gaps and sink stalls, then 80
+       dense packets
+     - not run yet
+   * - ``messages``
+     - 800 messages each way with random gaps and stalls, then without
+     - not run yet
+   * - ``all_traffic``
+     - reads, writes, packets and messages both ways at once with
+       backpressure on every channel
+     - not run yet
+   * - ``reset_each_side_all_traffic``
+     - each adapter reset alone in mid-traffic of every kind with its own
+       host, memory, stream and message models, three times (a random side,
+       then A, then B). The reset side offers AR, AW with its first W beat,
+       a packet and a message in the first cycle after reset, and all must
+       complete with SLVERR or be dropped. The peer must drain with SLVERR,
+       read DOWN with ``IRQ_STATUS.LINK_DOWN`` set and leave no packet open
+       at its sink. Traffic of every kind after link-up
+     - not run yet
+   * - ``down_all_ports``
+     - ``ura_link_down`` on one side while reads and writes are outstanding
+       at both hosts and both sinks are inside a packet, three rounds. Every
+       outstanding transaction completes, with SLVERR after DOWN on all read
+       beats, open packets end with ``tlast``, and transfers offered while
+       DOWN complete with SLVERR or are dropped. Traffic after link-up
+     - not run yet
+   * - ``write_orphan_down``
+     - 64- to 256-beat writes with the far memory holding AWREADY and WREADY
+       low most of the time, and the link taken DOWN while each memory is
+       inside a burst and has an AW on AWVALID, three rounds. The AW must stay
+       until taken, every started burst must be finished with beats whose
+       strobes are all clear, and writes after link-up must land correctly
+     - not run yet
+   * - ``stream_goodput_16``, ``stream_goodput_8``, ``stream_goodput_4``
+     - dense back-to-back packets of 64, 256, 1,024 and 4,096 bytes at one
+       width, 2.048 and 0.512 Gb/s, FEC on and off, one direction and both.
+       Goodput is the sink's bytes over 600 flit times after 200 flit times
+       of warm-up, against the payload capacity of 52 or 58 bytes times the
+       flit rate of the lane ready strobe (marker beats count as capacity).
+       Fails if a figure for 1 KB or longer is below 95%
+     - not run yet
+   * - ``latency_all_kinds``
+     - idle link, FEC on, 16 lanes, markers running. AR, R, AW, W, B, a
+       40-byte packet and a message in both directions, from the near port's
+       valid to the first PHY word of the flit carrying the slot (target 6)
+       and from the last-arriving lane word of that flit to the far port's
+       valid (target 8), four probes timed at a marker beat. Then an AR and a
+       message offered together at 1.024 Gb/s so that they share a flit, for
+       the receive latency of a second slot
+     - not run yet
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
-With the bound at ``CREDIT_INTERVAL + 3``, the nine runs that failed on the
-old bound of ``CREDIT_INTERVAL`` pass, and the longest run of new DATA flits
-without a credit block in them is 17. Counted on the wire with replays, runs
-are longer, because a replay resends stored DATA flits back to back. In
-``nak_during_replay`` the replay of a window of sparse flits, whose credit
-blocks travelled in NULL flits, is a run of 60 DATA flits. The checker prints
-both figures at the end of every test and holds only the first to the bound,
-since the specification derives the bound from the formatter's choice.
-
 With the parser finishing a flit in the same cycle as its last slot when NOP
 padding follows, a clean channel shows no payload FIFO drops or sequence gaps
 in ``read_many_ids`` and ``read_both_directions`` (``FIFO_DROPS`` and
 ``SEQ_GAPS`` both 0 on seed 1).
-
-Planned tests
-~~~~~~~~~~~~~
-
-These cases are in the plan for parts whose top-level traffic is not built yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - test
-     - what it will check
-   * - ``write_orphan_down``
-     - the memory holds AWREADY low while taking W beats, and the link goes
-       DOWN with one AW on AWVALID and one in the receive queue; after
-       restart no write stores another write's data (the manager issues W
-       beats only after their AW is on AWVALID, the subordinate takes W beats
-       only after their AW)
-   * - ``ber_marker_window``
-     - a long run at a bit error rate of 1e-5 on every lane at each width,
-       with no lane marked failed, since a lane fails only when more than
-       ``MARKER_ERR_LIMIT`` of 64 marker checks fail
-   * - ``stream_goodput``
-     - 1 KB and longer packets back to back, one direction and both, at 16,
-       8 and 4 lanes, 0.512 and 2.048 Gb/s, FEC on and off, against 95% of
-       payload capacity, with shorter packets reported beside it
-   * - ``lane_fail_mid_replay``
-     - a lane failing while a replay runs, with the replay restarting at 8
-       lanes and no loss or duplicate
-   * - ``writes_random``, ``messages``, ``all_traffic``
-     - AXI writes of every kind, messages and all traffic at once, with resets
-       and link DOWN in mid-traffic
 
 Running a test
 --------------

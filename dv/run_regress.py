@@ -33,6 +33,7 @@ def run(name, cmd, log_dir):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--bin", required=True)
+    parser.add_argument("--dense-bin", default="", help="the testbench built with the dense format set")
     parser.add_argument("--list", required=True)
     parser.add_argument("--units", default="")
     parser.add_argument("--build", default="build")
@@ -45,9 +46,17 @@ def main():
     known = set()
     if os.path.exists(args.known):
         for line in open(args.known):
+            # name, seed, optionally "dense" for the dense build only, then the reason
             fields = line.split("#")[0].split()
             if fields:
-                known.add(fields[0])
+                seed = fields[1] if len(fields) > 1 and fields[1].isdigit() else "*"
+                builds = ("dense",) if len(fields) > 2 and fields[2] == "dense" else ("", "dense")
+                for build in builds:
+                    known.add((fields[0], seed, build))
+
+    def is_known(name):
+        fields = name.split() + [""]
+        return any((fields[0], seed, fields[2]) in known for seed in (fields[1], "*"))
 
     jobs = []
     for unit in args.units.split():
@@ -65,21 +74,24 @@ def main():
         if len(fields) != 2 or not fields[1].isdigit():
             sys.exit(f"{args.list}: cannot parse line: {line.strip()}")
         test, seed = fields
-        jobs.append((f"{test} {seed}", [args.bin, f"+TEST={test}", f"+SEED={seed}",
-                                    f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]))
+        for label, binary in (("", args.bin), (" dense", args.dense_bin)):
+            if binary:
+                jobs.append((f"{test} {seed}{label}", [binary, f"+TEST={test}", f"+SEED={seed}",
+                                                       f"+verilator+seed+{seed}",
+                                                       "+verilator+rand+reset+2"]))
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
         for result in pool.map(lambda job: run(job[0], job[1], log_dir), jobs):
             results.append(result)
             name, passed, reason, metrics, _ = result
-            tag = "PASS" if passed else ("KNOWN" if name.split()[0] in known else "FAIL")
+            tag = "PASS" if passed else ("KNOWN" if is_known(name) else "FAIL")
             print(f"{tag:6} {name}" + ("" if passed else f"  ({reason.strip()[:160]})"), flush=True)
             for metric in metrics:
                 print(f"       METRIC {' '.join(x for x in metric if x)}")
 
-    failed = [r for r in results if not r[1] and r[0].split()[0] not in known]
-    known_failed = [r for r in results if not r[1] and r[0].split()[0] in known]
+    failed = [r for r in results if not r[1] and not is_known(r[0])]
+    known_failed = [r for r in results if not r[1] and is_known(r[0])]
     passed = [r for r in results if r[1]]
     if known_failed:
         print(f"{len(known_failed)} known issues failed as listed in {args.known}")

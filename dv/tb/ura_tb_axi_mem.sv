@@ -8,7 +8,7 @@ module ura_tb_axi_mem
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    // Write channels, never used by read traffic
+    // Write channels
     input  logic [  URA_AXI_ID_BITS-1:0] awid,
     input  logic [URA_AXI_ADDR_BITS-1:0] awaddr,
     input  logic [                  7:0] awlen,
@@ -57,10 +57,47 @@ module ura_tb_axi_mem
     longint unsigned ready_cycle;
   } mem_burst_t;
 
+  typedef struct {
+    ura_addr_rec_t rec;
+    int beat;
+    bit nulled;
+  } mem_write_t;
+
+  typedef struct {
+    ura_b_rec_t rec;
+    longint unsigned ready_cycle;
+  } mem_b_t;
+
   // Knobs
   int ar_stall_percent = 0;
   int r_gap_percent = 0;
   int max_delay = 0;
+  int aw_stall_percent = 0;
+  int w_stall_percent = 0;
+  int b_gap_percent = 0;
+
+  // Writes: bursts owed data, and responses owed
+  mem_write_t writes[$];
+  mem_b_t responses[$];
+  int b_index = 0;
+  longint unsigned aw_count = 0;
+  longint unsigned w_count = 0;
+  longint unsigned b_count = 0;
+  longint unsigned null_bursts = 0;
+  longint unsigned aw_probe_cycle = 0;
+  bit aw_probe_armed = 0;
+  longint unsigned w_probe_cycle = 0;
+  bit w_probe_armed = 0;
+  longint unsigned r_probe_cycle = 0;
+  bit r_probe_armed = 0;
+  longint unsigned b_probe_cycle = 0;
+  bit b_probe_armed = 0;
+  logic aw_held;
+  ura_addr_rec_t aw_held_rec;
+  logic w_held;
+  logic [URA_AXI_DATA_BITS-1:0] w_held_data;
+  logic [URA_AXI_STRB_BITS-1:0] w_held_strb;
+  logic w_held_last;
 
   mem_burst_t bursts[$];
   bit active = 0;
@@ -74,11 +111,6 @@ module ura_tb_axi_mem
   logic ar_held;
   ura_addr_rec_t ar_held_rec;
 
-  assign awready = 1'b1;
-  assign wready = 1'b1;
-  assign bid = '0;
-  assign bresp = '0;
-  assign bvalid = 1'b0;
 
   function automatic ura_addr_rec_t seen_ar();
     ura_addr_rec_t rec;
@@ -95,8 +127,38 @@ module ura_tb_axi_mem
     return rec;
   endfunction
 
+  function automatic ura_addr_rec_t seen_aw();
+    ura_addr_rec_t rec;
+    rec.addr = awaddr;
+    rec.attr.id = awid;
+    rec.attr.len = awlen;
+    rec.attr.size = awsize;
+    rec.attr.burst = awburst;
+    rec.attr.lock = awlock;
+    rec.attr.cache = awcache;
+    rec.attr.prot = awprot;
+    rec.attr.qos = awqos;
+    rec.attr.region = awregion;
+    return rec;
+  endfunction
+
   function automatic bit idle();
-    return bursts.size() == 0 && !rvalid;
+    return bursts.size() == 0 && !rvalid && writes.size() == 0 && responses.size() == 0 &&
+        !bvalid;
+  endfunction
+
+  // Oldest response of a random ID among those ready to go
+  function automatic int pick_response();
+    int candidates[$];
+    bit seen_id[int];
+    foreach (responses[i]) begin
+      if (!seen_id.exists(int'(responses[i].rec.id))) begin
+        seen_id[int'(responses[i].rec.id)] = 1;
+        if (responses[i].ready_cycle <= cycle) candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
   endfunction
 
   // Oldest burst of a random ID among those ready to go
@@ -127,11 +189,27 @@ module ura_tb_axi_mem
     arready = 1'b0;
     rvalid  = 1'b0;
     ar_held = 1'b0;
+    awready = 1'b0;
+    wready  = 1'b0;
+    bvalid  = 1'b0;
+    aw_held = 1'b0;
+    w_held  = 1'b0;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       if (arvalid) tb_fail($sformatf("memory %s: ARVALID high during reset", side_name(SIDE)));
+      if (awvalid || wvalid) begin
+        tb_fail($sformatf("memory %s: AWVALID or WVALID high during reset", side_name(SIDE)));
+      end
+      if (bready) tb_fail($sformatf("memory %s: BREADY high during reset", side_name(SIDE)));
+      writes.delete();
+      responses.delete();
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      aw_held <= 1'b0;
+      w_held  <= 1'b0;
       bursts.delete();
       active = 0;
       arready <= 1'b0;
@@ -181,13 +259,111 @@ module ura_tb_axi_mem
         if (active && ($urandom % 100) >= r_gap_percent) begin
           drive_beat(bursts[active_index]);
           rvalid <= 1'b1;
+          if (r_probe_armed && r_probe_cycle == 0) r_probe_cycle = cycle + 1;
         end else begin
           rvalid <= 1'b0;
         end
       end
 
-      if (awvalid || wvalid) begin
-        tb_fail($sformatf("memory %s: AWVALID or WVALID with no write issued", side_name(SIDE)));
+      // AW
+      if (aw_held && (!awvalid || seen_aw() != aw_held_rec)) begin
+        tb_fail($sformatf(
+                "memory %s: AW payload changed or AWVALID dropped before AWREADY", side_name(SIDE)
+                ));
+      end
+      if (awvalid && aw_probe_armed && aw_probe_cycle == 0) aw_probe_cycle = cycle;
+      if (awvalid && awready) begin
+        mem_write_t wr;
+        model.manager_aw_seen(SIDE, seen_aw());
+        wr.rec = seen_aw();
+        wr.beat = 0;
+        wr.nulled = 0;
+        writes.push_back(wr);
+        aw_count++;
+      end
+      aw_held <= awvalid && !awready;
+      aw_held_rec <= seen_aw();
+      awready <= ($urandom % 100) >= aw_stall_percent;
+
+      // W, taken only for a burst whose AW was accepted. The manager may offer
+      // it once the AW is on AWVALID, never earlier.
+      if (w_held && (!wvalid || wdata != w_held_data || wstrb != w_held_strb ||
+                     wlast != w_held_last)) begin
+        tb_fail($sformatf(
+                "memory %s: W payload changed or WVALID dropped before WREADY", side_name(SIDE)));
+      end
+      if (wvalid && writes.size() == 0 && !awvalid && !(awvalid && awready)) begin
+        tb_fail($sformatf("memory %s: WVALID with no AW accepted or on AWVALID", side_name(SIDE)));
+      end
+      if (wvalid && w_probe_armed && w_probe_cycle == 0) w_probe_cycle = cycle;
+      if (wvalid && wready) begin
+        bit null_beat;
+        if (writes.size() == 0) begin
+          tb_fail($sformatf("memory %s: W beat taken with no burst", side_name(SIDE)));
+        end
+        null_beat = model.manager_w_seen(SIDE, wdata, wstrb, wlast);
+        if (writes[0].nulled && wstrb != '0) begin
+          tb_fail($sformatf(
+                  "memory %s: write id %0d addr %h beat %0d has strobes %h after a null beat",
+                  side_name(
+                      SIDE
+                  ),
+                  writes[0].rec.attr.id,
+                  writes[0].rec.addr,
+                  writes[0].beat,
+                  wstrb
+                  ));
+        end
+        if (null_beat && !writes[0].nulled) begin
+          writes[0].nulled = 1;
+          null_bursts++;
+        end
+        if (wlast != (writes[0].beat == int'(writes[0].rec.attr.len))) begin
+          tb_fail($sformatf(
+                  "memory %s: write id %0d addr %h beat %0d of %0d has WLAST %0d",
+                  side_name(
+                      SIDE
+                  ),
+                  writes[0].rec.attr.id,
+                  writes[0].rec.addr,
+                  writes[0].beat,
+                  int'(writes[0].rec.attr.len) + 1,
+                  wlast
+                  ));
+        end
+        w_count++;
+        writes[0].beat++;
+        if (wlast) begin
+          mem_b_t response;
+          response.rec.id = writes[0].rec.attr.id;
+          response.rec.resp = model.memory_write_resp(writes[0].rec.addr);
+          response.ready_cycle = cycle + longint'($urandom_range(0, max_delay));
+          responses.push_back(response);
+          void'(writes.pop_front());
+        end
+      end
+      w_held <= wvalid && !wready;
+      w_held_data <= wdata;
+      w_held_strb <= wstrb;
+      w_held_last <= wlast;
+      wready <= (writes.size() != 0 || (awvalid && awready)) && ($urandom % 100) >= w_stall_percent;
+
+      // B
+      if (bvalid && bready) begin
+        model.manager_b(SIDE, responses[b_index].rec);
+        responses.delete(b_index);
+        b_count++;
+      end
+      if (!bvalid || bready) begin
+        b_index = pick_response();
+        if (b_index >= 0 && ($urandom % 100) >= b_gap_percent) begin
+          bid <= responses[b_index].rec.id;
+          bresp <= responses[b_index].rec.resp;
+          bvalid <= 1'b1;
+          if (b_probe_armed && b_probe_cycle == 0) b_probe_cycle = cycle + 1;
+        end else begin
+          bvalid <= 1'b0;
+        end
       end
     end
   end

@@ -31,12 +31,43 @@ module ura_tb_channel
 
   // Settings, changed by the test between phases
   int rate_divider = 1;
+  int ready_percent = 100;
   int skew[URA_NUM_PHY_LANES];
   bit reversed = 0;
   logic [URA_NUM_PHY_LANES-1:0] stuck_mask = '0;
   logic [URA_LANE_BITS-1:0] stuck_word[URA_NUM_PHY_LANES];
   int burst_length = 0;
   int burst_lane = 0;
+
+  // Lane failures by transmit lane: stuck words and lanes that stop their valid,
+  // now or from a chosen cycle on
+  logic [URA_NUM_PHY_LANES-1:0] dead_mask = '0;
+  longint unsigned fail_cycle[URA_NUM_PHY_LANES];
+  bit fail_dead[URA_NUM_PHY_LANES];
+  logic [URA_LANE_BITS-1:0] fail_word[URA_NUM_PHY_LANES];
+  longint unsigned failed_at[URA_NUM_PHY_LANES];
+
+  // Aimed word error: one bit of the first word on a lane whose masked bits
+  // match, after skipping a number of matches. Works in every link state.
+  int word_aim_lane = -1;
+  logic [URA_LANE_BITS-1:0] word_aim_mask;
+  logic [URA_LANE_BITS-1:0] word_aim_value;
+  int word_aim_skip = 0;
+  int word_aim_bit = 0;
+  int word_aim_hits = 0;
+  logic [URA_LANE_BITS-1:0] word_aim_seen;
+  longint unsigned word_aim_cycle = 0;
+
+  // Lane protocol words seen on one lane up to the first marker, each change once
+  int log_lane = -1;
+  logic [URA_LANE_BITS-1:0] word_log[$];
+  bit logged[logic [URA_LANE_BITS-1:0]];
+
+  // Correctable damage on one transmit lane: one byte of its word in every
+  // flit that uses the lane
+  int corr_lane = -1;
+  longint unsigned corr_flits = 0;
+  bit corr_flit_done = 0;
 
   // Random bit errors, independent per bit on every lane word
   bit random_errors = 0;
@@ -55,10 +86,16 @@ module ura_tb_channel
   int aim_matches[AIMS];
   int aim_bytes[AIMS][$];
 
-  // Framing, as the transmitter sends it
+  // Framing, as the transmitter sends it. The lane map of the flit words
+  // takes effect at the next marker lock, since a new map is used only after
+  // a recovery.
   int marker_interval = DEFAULT_MARKER_INTERVAL;
   int width = URA_NUM_LANES;
+  int lane_of[URA_NUM_LANES];
+  int next_width = URA_NUM_LANES;
+  int next_lane_of[URA_NUM_LANES];
   bit fec_on = 1;
+  longint unsigned relocks = 0;
 
   // State
   lane_word_t lane_queue[URA_NUM_PHY_LANES][$];
@@ -99,6 +136,14 @@ module ura_tb_channel
       skew[l] = 0;
       stuck_word[l] = '0;
       last_due[l] = 0;
+      fail_cycle[l] = 0;
+      fail_dead[l] = 0;
+      fail_word[l] = '0;
+      failed_at[l] = 0;
+    end
+    for (int k = 0; k < URA_NUM_LANES; k++) begin
+      lane_of[k] = k;
+      next_lane_of[k] = k;
     end
     for (int t = 0; t < 4; t++) begin
       damaged_by_type[t] = 0;
@@ -177,6 +222,91 @@ module ura_tb_channel
 
   function automatic void clear_skew();
     for (int l = 0; l < URA_NUM_PHY_LANES; l++) skew[l] = 0;
+  endfunction
+
+  // Lane map for the flits after the next marker lock
+  function automatic void set_map(int new_width, int new_lane_of[URA_NUM_LANES]);
+    next_width = new_width;
+    next_lane_of = new_lane_of;
+  endfunction
+
+  // A lane fails now, or at a later cycle: a stuck word, or no valid at all
+  function automatic void fail_lane(int lane, bit dead, logic [URA_LANE_BITS-1:0] word,
+                                    longint unsigned when);
+    fail_dead[lane] = dead;
+    fail_word[lane] = word;
+    fail_cycle[lane] = (when <= cycle) ? cycle + 1 : when;
+  endfunction
+
+  function automatic void heal_lanes();
+    stuck_mask = '0;
+    dead_mask  = '0;
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      fail_cycle[l] = 0;
+      failed_at[l]  = 0;
+    end
+  endfunction
+
+  // Lanes failed now or due to fail
+  function automatic logic [URA_NUM_PHY_LANES-1:0] failed_lanes();
+    logic [URA_NUM_PHY_LANES-1:0] lanes;
+    lanes = stuck_mask | dead_mask;
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (fail_cycle[l] != 0) lanes[l] = 1'b1;
+    end
+    return lanes;
+  endfunction
+
+  function automatic void aim_word(int lane, logic [URA_LANE_BITS-1:0] mask,
+                                   logic [URA_LANE_BITS-1:0] value, int skip, int bit_index);
+    word_aim_lane  = lane;
+    word_aim_mask  = mask;
+    word_aim_value = value;
+    word_aim_skip  = skip;
+    word_aim_bit   = bit_index;
+    word_aim_hits  = 0;
+  endfunction
+
+  function automatic bit lane_in_use(int lane);
+    for (int k = 0; k < width; k++) begin
+      if (lane_of[k] == lane) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void start_log(int lane);
+    log_lane = lane;
+    word_log.delete();
+    logged.delete();
+  endfunction
+
+  // Training and deskew words are kept once per tag and bits 18:16, since
+  // their low bytes may count; CONFIG words once per value
+  function automatic void log_word(logic [URA_LANE_BITS-1:0] word);
+    logic [URA_LANE_BITS-1:0] key;
+    if (word[7:0] != lane_crc8(word)) return;
+    case (word[31:24])
+      TRAINING_TAG, DESKEW_TAG: key = word & 32'hFF07_0000;
+      CONFIG_TAG: key = word;
+      default: return;
+    endcase
+    if (logged.exists(key) || word_log.size() >= 256) return;
+    logged[key] = 1'b1;
+    word_log.push_back(word);
+  endfunction
+
+  // Nearly every lane carries a training, deskew or CONFIG word with a good
+  // check byte: the transmitter has left ACTIVE. Flit data can imitate such
+  // words on a few lanes, never on 16 at once with the spares.
+  function automatic bit protocol_beat();
+    int count;
+    count = 0;
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (tx_data[l][31:24] inside {TRAINING_TAG, DESKEW_TAG, CONFIG_TAG} &&
+          tx_data[l][7:0] == lane_crc8(tx_data[l]))
+        count++;
+    end
+    return count >= URA_NUM_LANES;
   endfunction
 
   function automatic longint unsigned arrival_of(longint unsigned beat);
@@ -271,6 +401,19 @@ module ura_tb_channel
     bit flit_beat_now;
     longint unsigned position;
 
+    // Scheduled lane failures
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (fail_cycle[l] != 0 && cycle >= fail_cycle[l]) begin
+        if (fail_dead[l]) dead_mask[l] = 1'b1;
+        else begin
+          stuck_mask[l] = 1'b1;
+          stuck_word[l] = fail_word[l];
+        end
+        fail_cycle[l] = 0;
+        failed_at[l]  = cycle;
+      end
+    end
+
     // Words taken this cycle
     if (tx_ready) begin
 
@@ -283,11 +426,16 @@ module ura_tb_channel
           period_beat = 0;
           flit_beat = 0;
           marker_beat = 1;
+          width = next_width;
+          lane_of = next_lane_of;
+          relocks++;
         end
       end else if (period_beat == marker_interval) begin
         marker_beat = 1;
         period_beat = 0;
         if (!all_markers()) framed = 0;
+      end else if (protocol_beat()) begin
+        framed = 0;
       end else begin
         flit_beat_now = 1;
         period_beat++;
@@ -295,6 +443,7 @@ module ura_tb_channel
           flit_aim  = aim_decision();
           flit_sent = '0;
           flit_seen = '0;
+          corr_flit_done = 0;
         end
       end
 
@@ -310,9 +459,36 @@ module ura_tb_channel
           flit_byte_index = aim_bytes[flit_aim][i];
           flit_word = flit_byte_index / 4;
           if (flit_word / width == flit_beat) begin
-            word[flit_word%width][8*(flit_byte_index%4)+:8] ^= 8'hFF;
+            word[lane_of[flit_word%width]][8*(flit_byte_index%4)+:8] ^= 8'hFF;
           end
         end
+      end
+      if (flit_beat_now && corr_lane >= 0 && !corr_flit_done) begin
+        for (int k = 0; k < width; k++) begin
+          if (lane_of[k] == corr_lane && !corr_flit_done) begin
+            int corr_bit;
+            corr_bit = int'($urandom_range(0, URA_LANE_BITS - 1));
+            word[corr_lane][corr_bit] ^= 1'b1;
+            corr_flit_done = 1;
+            corr_flits++;
+          end
+        end
+      end
+      if (word_aim_lane >= 0 &&
+          (tx_data[word_aim_lane] & word_aim_mask) == (word_aim_value & word_aim_mask)) begin
+        if (word_aim_skip > 0) begin
+          word_aim_skip--;
+        end else begin
+          word_aim_seen = tx_data[word_aim_lane];
+          word[word_aim_lane][word_aim_bit] ^= 1'b1;
+          word_aim_hits++;
+          word_aim_cycle = cycle;
+          word_aim_lane = -1;
+        end
+      end
+      if (log_lane >= 0) begin
+        if (is_marker(log_lane, tx_data[log_lane])) log_lane = -1;
+        else log_word(tx_data[log_lane]);
       end
       if (random_errors) begin
         position = error_gap;
@@ -338,11 +514,10 @@ module ura_tb_channel
       if (flit_beat_now) begin
         for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
           if (l < width) begin
-            flit_sent[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = tx_data[l];
-            flit_seen[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = word[l];
-          end else if (word[l] != tx_data[l]) begin
-            damaged_spare_words++;
+            flit_sent[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = tx_data[lane_of[l]];
+            flit_seen[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = word[lane_of[l]];
           end
+          if (!lane_in_use(l) && word[l] != tx_data[l]) damaged_spare_words++;
         end
         flit_beat++;
         if (flit_beat * width == URA_FLIT_WORDS) begin
@@ -353,6 +528,7 @@ module ura_tb_channel
 
       for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
         rx_lane = reversed ? URA_NUM_PHY_LANES - 1 - l : l;
+        if (dead_mask[l]) continue;
         due = cycle + longint'(skew[rx_lane]);
         if (due <= last_due[rx_lane] && tx_beats != 0) due = last_due[rx_lane] + 1;
         last_due[rx_lane] = due;
@@ -381,9 +557,9 @@ module ura_tb_channel
       end
     end
 
-    // Rate strobe
+    // Rate strobe, optionally thinned at random
     phase = (phase + 1) % rate_divider;
-    tx_ready <= (phase == 0);
+    tx_ready <= (phase == 0) && (ready_percent >= 100 || int'($urandom_range(0, 99)) < ready_percent);
   end
 
 endmodule

@@ -17,9 +17,14 @@ module ura_tb_phy_mon
     MON_LOCKED
   } mon_state_e;
 
-  // Settings
+  // Settings. Flit word j goes on physical lane lane_of[j mod width] in beat
+  // j div width. A new map is taken at the next marker lock, because the
+  // transmitter changes its map only through a recovery.
   int marker_interval = DEFAULT_MARKER_INTERVAL;
   int width = URA_NUM_LANES;
+  int lane_of[URA_NUM_LANES];
+  int next_width = URA_NUM_LANES;
+  int next_lane_of[URA_NUM_LANES];
 
   mon_state_e state = MON_OFF;
   longint unsigned beats = 0;
@@ -32,12 +37,27 @@ module ura_tb_phy_mon
   logic [7:0] lane_xor[URA_NUM_PHY_LANES];
   ura_flit_t flit;
 
+  // Recoveries seen on the lanes: the transmitter left the flit framing.
+  // Only tests that cause a recovery allow it.
+  bit exits_allowed = 0;
+  longint unsigned locks = 0;
+  longint unsigned exits = 0;
+  longint unsigned cut_flits = 0;
+  longint unsigned exit_cycle = 0;
+  longint unsigned lock_cycle = 0;
+  int replay_seq_at_exit = -1;
+  int width_at_exit = 0;
+
   // Flit words that look like lane protocol words, by kind and lane
   longint unsigned lookalikes[LOOKALIKE_KINDS][URA_NUM_PHY_LANES];
 
   initial begin
     for (int k = 0; k < LOOKALIKE_KINDS; k++) begin
       for (int l = 0; l < URA_NUM_PHY_LANES; l++) lookalikes[k][l] = 0;
+    end
+    for (int k = 0; k < URA_NUM_LANES; k++) begin
+      lane_of[k] = k;
+      next_lane_of[k] = k;
     end
   end
 
@@ -59,7 +79,7 @@ module ura_tb_phy_mon
   function automatic bit lookalikes_everywhere(int payload_bytes);
     for (int k = 0; k < LOOKALIKE_KINDS; k++) begin
       for (int l = 1; 4 * l + 3 <= URA_HDR_BYTES + payload_bytes - 1 && l < width; l++) begin
-        if (lookalikes[k][l] == 0) return 0;
+        if (lookalikes[k][lane_of[l]] == 0) return 0;
       end
     end
     return 1;
@@ -77,8 +97,55 @@ module ura_tb_phy_mon
     return state == MON_LOCKED;
   endfunction
 
+  function automatic void set_map(int new_width, int new_lane_of[URA_NUM_LANES]);
+    next_width = new_width;
+    next_lane_of = new_lane_of;
+  endfunction
+
+  function automatic bit lane_in_use(int lane);
+    for (int k = 0; k < width; k++) begin
+      if (lane_of[k] == lane) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic string map_text();
+    string text;
+    text = $sformatf("width %0d lanes", width);
+    for (int k = 0; k < width; k++) text = {text, $sformatf(" %0d", lane_of[k])};
+    return text;
+  endfunction
+
   function automatic bit is_marker(int lane, logic [URA_LANE_BITS-1:0] word);
     return word[31:24] == MARKER_TAG && int'(word[23:19]) == lane && word[18:16] == 3'b000;
+  endfunction
+
+  function automatic bit all_markers();
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (!is_marker(l, tx_data[l])) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Training, deskew or CONFIG words with good check bytes on 16 lanes or more:
+  // the transmitter has left ACTIVE for a recovery. Flit data never fills
+  // that many lanes with them, since unused spares carry zero.
+  function automatic bit protocol_beat();
+    int count;
+    count = 0;
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (tx_data[l][31:24] inside {TRAINING_TAG, DESKEW_TAG, CONFIG_TAG} &&
+          tx_data[l][7:0] == lane_crc8(tx_data[l]))
+        count++;
+    end
+    return count >= URA_NUM_LANES;
+  endfunction
+
+  function automatic bit all_zero();
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (tx_data[l] != '0) return 0;
+    end
+    return 1;
   endfunction
 
   function automatic logic [7:0] word_xor(logic [URA_LANE_BITS-1:0] word);
@@ -89,70 +156,101 @@ module ura_tb_phy_mon
     return $sformatf("direction %s->%s beat %0d", side_name(DIR), side_name(1 - DIR), beats);
   endfunction
 
+  // The transmitter left the framing: a flit in progress is lost and
+  // replayed after the recovery, so it is not checked
+  function automatic void leave_framing();
+    state = MON_HUNT;
+    exits++;
+    exit_cycle = cycle;
+    width_at_exit = width;
+    replay_seq_at_exit = flit_check[DIR].last_replay_seq;
+    if (flit_beat != 0) cut_flits++;
+    if (!exits_allowed) begin
+      tb_fail($sformatf("%s: the transmitter left the flit framing (%s)", where(), map_text()));
+    end
+    $display("monitor %s->%s: framing left at cycle %0d (%s), %0d flits checked", side_name(DIR),
+             side_name(1 - DIR), cycle, map_text(), flit_check[DIR].flits);
+  endfunction
+
   always @(posedge clk) begin
     if (tx_ready) begin
       case (state)
         MON_HUNT: begin
-          bit all_markers;
-          all_markers = 1;
-          for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
-            if (!is_marker(l, tx_data[l])) all_markers = 0;
-          end
-          if (all_markers) begin
+          if (all_markers()) begin
             state = MON_LOCKED;
             period_beat = 0;
             flit_beat = 0;
             markers++;
+            locks++;
+            lock_cycle = cycle;
             marker_count = tx_data[0][15:8];
             for (int l = 0; l < URA_NUM_PHY_LANES; l++) lane_xor[l] = 8'h00;
+            width   = next_width;
+            lane_of = next_lane_of;
+            if (locks > 1) begin
+              $display("monitor %s->%s: locked at cycle %0d, %s", side_name(DIR), side_name(1 - DIR
+                       ), cycle, map_text());
+            end
           end
         end
         MON_LOCKED: begin
           if (period_beat == marker_interval) begin
-            // Marker beat
-            for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
-              if (!is_marker(l, tx_data[l]) || tx_data[l][7:0] != lane_xor[l]) begin
-                tb_fail($sformatf(
-                        "%s: lane %0d expected marker 4D with lane %0d and check %02x, seen %08x",
-                        where(),
-                        l,
-                        l,
-                        lane_xor[l],
-                        tx_data[l]
-                        ));
+            // Marker beat, unless the transmitter has gone to training or DOWN
+            if (!all_markers() && (protocol_beat() || all_zero())) begin
+              leave_framing();
+            end else begin
+              for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+                if (!is_marker(l, tx_data[l]) || tx_data[l][7:0] != lane_xor[l]) begin
+                  tb_fail($sformatf(
+                          "%s: lane %0d expected marker 4D with lane %0d and check %02x, seen %08x",
+                          where(),
+                          l,
+                          l,
+                          lane_xor[l],
+                          tx_data[l]
+                          ));
+                end
+                lane_xor[l] = 8'h00;
               end
-              lane_xor[l] = 8'h00;
-            end
-            marker_count++;
-            for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
-              if (tx_data[l][15:8] != marker_count) begin
-                tb_fail($sformatf(
-                        "%s: lane %0d marker count expected %0d seen %0d",
-                        where(),
-                        l,
-                        marker_count,
-                        tx_data[l][15:8]
-                        ));
+              marker_count++;
+              for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+                if (tx_data[l][15:8] != marker_count) begin
+                  tb_fail($sformatf(
+                          "%s: lane %0d marker count expected %0d seen %0d",
+                          where(),
+                          l,
+                          marker_count,
+                          tx_data[l][15:8]
+                          ));
+                end
               end
+              if (flit_beat != 0) tb_fail($sformatf("%s: marker inside a flit", where()));
+              period_beat = 0;
+              markers++;
             end
-            if (flit_beat != 0) tb_fail($sformatf("%s: marker inside a flit", where()));
-            period_beat = 0;
-            markers++;
+          end else if (protocol_beat()) begin
+            leave_framing();
           end else begin
-            // Flit beat
+            // Flit beat; spares not in use carry zero
             for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
               lane_xor[l] ^= word_xor(tx_data[l]);
-              if (l >= width && tx_data[l] != '0) begin
-                tb_fail($sformatf("%s: lane %0d not in use carries %08x", where(), l, tx_data[l]));
+              if (l >= URA_NUM_LANES && !lane_in_use(l) && tx_data[l] != '0) begin
+                tb_fail($sformatf(
+                        "%s: spare lane %0d not in use carries %08x (%s)",
+                        where(),
+                        l,
+                        tx_data[l],
+                        map_text()
+                        ));
               end
             end
             if (flit_beat == 0) begin
               flit_first_beat  = beats;
               flit_first_cycle = cycle;
             end
-            for (int l = 0; l < width; l++) begin
-              flit[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = tx_data[l];
-              count_lookalike(l, tx_data[l]);
+            for (int k = 0; k < width; k++) begin
+              flit[URA_LANE_BITS*(flit_beat*width+k)+:URA_LANE_BITS] = tx_data[lane_of[k]];
+              count_lookalike(lane_of[k], tx_data[lane_of[k]]);
             end
             flit_beat++;
             if (flit_beat * width == URA_FLIT_WORDS) begin

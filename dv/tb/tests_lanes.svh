@@ -1,0 +1,1011 @@
+// Lane failure, repair, degrade and training tests, included in tb_top
+
+// Link settings both sides use, and what the test expects from them
+logic [1:0] lane_spares = 2'b11;
+int lane_cap = URA_NUM_LANES;
+ura_fec_e lane_fec = URA_FEC_SSC3;
+int lane_width[SIDES] = '{URA_NUM_LANES, URA_NUM_LANES};
+int recoveries_expected = 0;
+localparam int RECOVERY_TIMEOUT = 150_000;
+localparam int CNT_RECOVERIES = 15;
+localparam logic [11:0] REG_LANE_CORR = 12'h080;
+localparam logic [11:0] REG_LANE_MARKER_ERR = 12'h0C8;
+localparam logic [URA_NUM_PHY_LANES-1:0] ALL_LANES = '1;
+
+// Cycle at which each side's interrupt rose, with IRQ_ENABLE set by the test
+longint unsigned irq_rise[SIDES] = '{0, 0};
+logic irq_last_a = 1'b0;
+logic irq_last_b = 1'b0;
+
+always @(posedge clk) begin
+  if (irq_a && !irq_last_a && irq_rise[0] == 0) irq_rise[0] = cycle;
+  if (irq_b && !irq_last_b && irq_rise[1] == 0) irq_rise[1] = cycle;
+  irq_last_a <= irq_a;
+  irq_last_b <= irq_b;
+end
+
+// Lane map of one direction: the logical lanes take the good lanes in
+// ascending order, lanes 0 to 15 and then the enabled spares, and the width
+// is the widest of 16, 8 and 4 within the cap that the good lanes can fill.
+// Width 0 means fewer than 4 good lanes.
+function automatic void lane_map_of(logic [URA_NUM_PHY_LANES-1:0] failed, logic [1:0] spares,
+                                    int cap, output int width, output int lane_of[URA_NUM_LANES]);
+  int usable[$];
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    if (!failed[l] && (l < URA_NUM_LANES || spares[l-URA_NUM_LANES])) usable.push_back(l);
+  end
+  if (usable.size() >= 16 && cap >= 16) width = 16;
+  else if (usable.size() >= 8 && cap >= 8) width = 8;
+  else if (usable.size() >= 4) width = 4;
+  else width = 0;
+  for (int k = 0; k < URA_NUM_LANES; k++) lane_of[k] = (k < width) ? usable[k] : 0;
+endfunction
+
+function automatic int width_code(int width);
+  return (width == 16) ? 0 : (width == 8) ? 1 : 2;
+endfunction
+
+function automatic logic [URA_NUM_PHY_LANES-1:0] dir_failed(int dir);
+  return (dir == 0) ? channel_ab.failed_lanes() : channel_ba.failed_lanes();
+endfunction
+
+function automatic bit dir_reversed(int dir);
+  return (dir == 0) ? channel_ab.reversed : channel_ba.reversed;
+endfunction
+
+// Lanes in use in one direction under the expected map
+function automatic void used_lanes(int dir, output int lanes[$]);
+  int width;
+  int lane_of[URA_NUM_LANES];
+  lane_map_of(dir_failed(dir), lane_spares, lane_cap, width, lane_of);
+  lanes.delete();
+  for (int k = 0; k < width; k++) lanes.push_back(lane_of[k]);
+endfunction
+
+// Receive lanes in good health at the far side of a direction
+function automatic logic [URA_NUM_PHY_LANES-1:0] expected_good(int dir);
+  logic [URA_NUM_PHY_LANES-1:0] failed, good;
+  failed = dir_failed(dir);
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    good[dir_reversed(dir)?URA_NUM_PHY_LANES-1-l : l] = !failed[l];
+  end
+  return good;
+endfunction
+
+function automatic void update_maps();
+  int width;
+  int lane_of[URA_NUM_LANES];
+  for (int dir = 0; dir < SIDES; dir++) begin
+    lane_map_of(dir_failed(dir), lane_spares, lane_cap, width, lane_of);
+    lane_width[dir] = width;
+    if (width == 0) continue;
+    if (dir == 0) begin
+      channel_ab.set_map(width, lane_of);
+      monitor_ab.set_map(width, lane_of);
+    end else begin
+      channel_ba.set_map(width, lane_of);
+      monitor_ba.set_map(width, lane_of);
+    end
+  end
+endfunction
+
+function automatic void fail_lanes(int dir, int lanes[$], bit dead, logic [URA_LANE_BITS-1:0] word);
+  string text;
+  text = "";
+  foreach (lanes[i]) begin
+    if (dir == 0) channel_ab.fail_lane(lanes[i], dead, word, 0);
+    else channel_ba.fail_lane(lanes[i], dead, word, 0);
+    text = {text, $sformatf(" %0d", lanes[i])};
+  end
+  $display("cycle %0d: %s->%s lanes%s fail (%s)", cycle, side_name(dir), side_name(1 - dir), text,
+           dead ? "no valid" : $sformatf("stuck at %08x", word));
+  update_maps();
+endfunction
+
+// One failure of a random kind on lanes drawn from those in use
+function automatic void fail_random_lanes(int dir, int count);
+  int in_use[$], chosen[$];
+  int kind;
+  used_lanes(dir, in_use);
+  in_use.shuffle();
+  for (int i = 0; i < count && i < in_use.size(); i++) chosen.push_back(in_use[i]);
+  kind = int'($urandom_range(0, 2));
+  fail_lanes(dir, chosen, kind == 2, (kind == 0) ? 32'h0 : $urandom);
+endfunction
+
+function automatic void heal_all();
+  channel_ab.heal_lanes();
+  channel_ba.heal_lanes();
+  update_maps();
+endfunction
+
+function automatic void set_reversed(bit ab, bit ba);
+  channel_ab.reversed = ab;
+  channel_ba.reversed = ba;
+endfunction
+
+task automatic set_marker_interval(int interval);
+  write_both(REG_MARKER_INTERVAL, 32'(interval));
+  channel_ab.marker_interval = interval;
+  channel_ba.marker_interval = interval;
+  monitor_ab.marker_interval = interval;
+  monitor_ba.marker_interval = interval;
+endtask
+
+function automatic void top_up_traffic();
+  if (host_a.commands.size() < 20) queue_random_reads(0, 40, 31, 32);
+  if (host_b.commands.size() < 20) queue_random_reads(1, 40, 31, 32);
+endfunction
+
+// IRQ_STATUS before a fresh start: a protocol error must not be wiped out
+task automatic clear_irq_status();
+  logic [URA_APB_DATA_BITS-1:0] value;
+  for (int side = 0; side < SIDES; side++) begin
+    fw_read(side, REG_IRQ_STATUS, value);
+    if (value[0]) tb_fail($sformatf("side %s raised IRQ_STATUS.PROTOCOL_ERROR", side_name(side)));
+    fw_write(side, REG_IRQ_STATUS, 32'h1F);
+  end
+endtask
+
+// Link state, widths, reversal and good lanes against the expected maps
+task automatic check_lanes_status(string label);
+  logic [URA_APB_DATA_BITS-1:0] status, good;
+  for (int side = 0; side < SIDES; side++) begin
+    fw_read(side, REG_LINK_STATUS, status);
+    fw_read(side, REG_LANE_GOOD, good);
+    $display("%s: side %s LINK_STATUS %03x LANE_GOOD %05x", label, side_name(side), status, good);
+    if (status[2:0] != 3'(URA_LINK_ACTIVE)) begin
+      tb_fail($sformatf("%s: side %s in state %0d, not ACTIVE", label, side_name(side), status[2:0]));
+    end
+    if (int'(status[5:4]) != width_code(lane_width[side])) begin
+      tb_fail($sformatf(
+              "%s: side %s TX_WIDTH %0d, expected %0d for %0d lanes",
+              label,
+              side_name(
+                  side
+              ),
+              status[5:4],
+              width_code(
+                  lane_width[side]
+              ),
+              lane_width[side]
+              ));
+    end
+    if (int'(status[7:6]) != width_code(lane_width[1-side])) begin
+      tb_fail($sformatf(
+              "%s: side %s RX_WIDTH %0d, expected %0d for %0d lanes",
+              label,
+              side_name(
+                  side
+              ),
+              status[7:6],
+              width_code(
+                  lane_width[1-side]
+              ),
+              lane_width[1-side]
+              ));
+    end
+    if (status[9] != dir_reversed(1 - side)) begin
+      tb_fail($sformatf(
+              "%s: side %s RX_REVERSED %0d, the channel reverses %0d",
+              label,
+              side_name(
+                  side
+              ),
+              status[9],
+              dir_reversed(
+                  1 - side
+              )
+              ));
+    end
+    if (good[URA_NUM_PHY_LANES-1:0] != expected_good(1 - side)) begin
+      tb_fail($sformatf(
+              "%s: side %s LANE_GOOD %05x, expected %05x",
+              label,
+              side_name(
+                  side
+              ),
+              good[URA_NUM_PHY_LANES-1:0],
+              expected_good(
+                  1 - side
+              )
+              ));
+    end
+  end
+endtask
+
+// Polls both sides until ACTIVE; a side read DOWN after it left DOWN fails
+task automatic wait_active_no_down(string label, int timeout);
+  ura_link_state_e states[SIDES];
+  bit left_down[SIDES];
+  longint unsigned start;
+  start = cycle;
+  left_down = '{0, 0};
+  forever begin
+    fork
+      firmware_a.link_state(states[0]);
+      firmware_b.link_state(states[1]);
+    join
+    for (int side = 0; side < SIDES; side++) begin
+      if (states[side] != URA_LINK_DOWN) left_down[side] = 1;
+      else if (left_down[side]) begin
+        tb_fail($sformatf("%s: side %s went back to DOWN during bring-up", label, side_name(side)));
+      end
+    end
+    if (states[0] == URA_LINK_ACTIVE && states[1] == URA_LINK_ACTIVE) break;
+    if (cycle - start > longint'(timeout)) begin
+      tb_fail($sformatf(
+              "%s: states %0d and %0d, not ACTIVE after %0d cycles",
+              label,
+              states[0],
+              states[1],
+              timeout
+              ));
+    end
+    repeat (4) @(posedge clk);
+  end
+endtask
+
+// Fresh link-up of both sides with the given settings, as firmware does it
+task automatic lanes_bring_up(int lanes, logic [1:0] spares, ura_fec_e fec);
+  lane_cap = lanes;
+  lane_spares = spares;
+  lane_fec = fec;
+  recoveries_expected = 0;
+  update_maps();
+  clear_irq_status();
+  fork
+    begin
+      firmware_a.program_default_table(fec);
+      firmware_a.ura_link_up(lanes, spares, fec);
+    end
+    begin
+      firmware_b.program_default_table(fec);
+      firmware_b.ura_link_up(lanes, spares, fec);
+    end
+  join
+  wait_active_no_down($sformatf("link-up at %0d lanes", lanes), BRINGUP_TIMEOUT);
+  check_lanes_status($sformatf("link-up at %0d lanes", lanes));
+  wait_active(fec);
+endtask
+
+task automatic lanes_take_down();
+  check_recoveries();
+  link_down_both();
+  heal_all();
+endtask
+
+// RECOVERIES and IRQ_STATUS after the recoveries the test caused. The
+// counter is cleared afterwards, since the common end check wants it zero.
+task automatic check_recoveries();
+  longint unsigned value;
+  logic [URA_APB_DATA_BITS-1:0] irq_status;
+  for (int side = 0; side < SIDES; side++) begin
+    read_counter(side, CNT_RECOVERIES, value);
+    fw_read(side, REG_IRQ_STATUS, irq_status);
+    $display("side %s: RECOVERIES %0d, %0d lane events, IRQ_STATUS %02x", side_name(side), value,
+             recoveries_expected, irq_status);
+    if (value != longint'(recoveries_expected)) begin
+      tb_fail($sformatf(
+              "side %s counted %0d recoveries for %0d lane failure events",
+              side_name(
+                  side
+              ),
+              value,
+              recoveries_expected
+              ));
+    end
+    if (irq_status[1]) tb_fail($sformatf("side %s IRQ_STATUS.LINK_DOWN set", side_name(side)));
+    if (recoveries_expected > 0 && !irq_status[3]) begin
+      tb_fail($sformatf("side %s IRQ_STATUS.RECOVERY clear after a recovery", side_name(side)));
+    end
+    fw_write(side, 12'(int'(REG_COUNTERS) + 4 * CNT_RECOVERIES), 32'h0);
+  end
+endtask
+
+// Both transmitters leave the flit framing and lock again on a marker, and
+// both sides read ACTIVE with the expected widths
+task automatic wait_recovered(string label, bit keep_traffic);
+  longint unsigned exits[SIDES], locks[SIDES], start;
+  exits = '{monitor_ab.exits, monitor_ba.exits};
+  locks = '{monitor_ab.locks, monitor_ba.locks};
+  recoveries_expected++;
+  start = cycle;
+  while (!(monitor_ab.exits > exits[0] && monitor_ab.locks > locks[0] &&
+           monitor_ba.exits > exits[1] && monitor_ba.locks > locks[1])) begin
+    if (keep_traffic && (cycle % 64) == 0) top_up_traffic();
+    if (cycle - start > longint'(RECOVERY_TIMEOUT)) begin
+      ura_link_state_e states[SIDES];
+      firmware_a.link_state(states[0]);
+      firmware_b.link_state(states[1]);
+      tb_fail($sformatf(
+              "%s: no recovery within %0d cycles (left framing A->B %0d B->A %0d, locked again A->B %0d B->A %0d, states %0d %0d)",
+              label,
+              RECOVERY_TIMEOUT,
+              monitor_ab.exits - exits[0],
+              monitor_ba.exits - exits[1],
+              monitor_ab.locks - locks[0],
+              monitor_ba.locks - locks[1],
+              states[0],
+              states[1]
+              ));
+    end
+    @(posedge clk);
+  end
+  $display("%s: recovered in %0d cycles, A->B %s, B->A %s", label, cycle - start,
+           monitor_ab.map_text(), monitor_ba.map_text());
+  fork
+    firmware_a.wait_state(URA_LINK_ACTIVE, BRINGUP_TIMEOUT);
+    firmware_b.wait_state(URA_LINK_ACTIVE, BRINGUP_TIMEOUT);
+  join
+  check_lanes_status(label);
+endtask
+
+task automatic lane_traffic(int reads);
+  queue_random_reads(0, reads, 31, 32);
+  queue_random_reads(1, reads, 31, 32);
+  drain(DRAIN_TIMEOUT);
+endtask
+
+// A lane event under traffic: fail, recover, drain
+task automatic fail_under_traffic(int dir, int count, string label);
+  set_backpressure(10, 10, 5);
+  top_up_traffic();
+  repeat ($urandom_range(100, 1500)) @(posedge clk);
+  fail_random_lanes(dir, count);
+  wait_recovered(label, 1);
+  drain(DRAIN_TIMEOUT);
+endtask
+
+task automatic test_degrade_16_to_8();
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  lane_traffic(40);
+  for (int dir = 0; dir < SIDES; dir++) begin
+    for (int step = 0; step < 3; step++) begin
+      fail_under_traffic(dir, 1, $sformatf("%s->%s failure %0d", side_name(dir), side_name(1 - dir
+                         ), step + 1));
+    end
+    if (lane_width[dir] != 8) tb_fail("three failures with two spares did not leave 8 lanes");
+  end
+  lane_traffic(100);
+endtask
+
+task automatic test_degrade_8_to_4();
+  int in_use[$];
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b00, URA_FEC_SSC3);
+  for (int dir = 0; dir < SIDES; dir++) begin
+    fail_under_traffic(dir, 1, $sformatf("%s->%s to 8 lanes", side_name(dir), side_name(1 - dir)));
+    if (lane_width[dir] != 8) tb_fail("the first failure without spares did not leave 8 lanes");
+  end
+
+  // Eight more lanes at once in each direction leave 7 good lanes
+  for (int dir = 0; dir < SIDES; dir++) begin
+    fail_under_traffic(dir, 8, $sformatf("%s->%s to 4 lanes", side_name(dir), side_name(1 - dir)));
+    if (lane_width[dir] != 4) tb_fail("nine failures without spares did not leave 4 lanes");
+  end
+  lane_traffic(100);
+endtask
+
+task automatic test_repair_one_spare();
+  logic [1:0] spares;
+  errors_expected = 1;
+  spares = ($urandom_range(0, 1) == 0) ? 2'b01 : 2'b10;
+  lanes_bring_up(16, spares, URA_FEC_SSC3);
+  lane_traffic(40);
+  for (int dir = 0; dir < SIDES; dir++) begin
+    fail_under_traffic(dir, 1, $sformatf("%s->%s repair onto spare mask %b", side_name(dir),
+                                         side_name(1 - dir), spares));
+    if (lane_width[dir] != 16) tb_fail("one failure with one spare did not keep 16 lanes");
+  end
+  lane_traffic(100);
+endtask
+
+task automatic test_repair_two_spares();
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  for (int step = 0; step < 2; step++) begin
+    for (int dir = 0; dir < SIDES; dir++) begin
+      fail_under_traffic(dir, 1, $sformatf("%s->%s repair %0d", side_name(dir), side_name(1 - dir),
+                                           step + 1));
+    end
+  end
+  for (int dir = 0; dir < SIDES; dir++) begin
+    if (lane_width[dir] != 16) tb_fail("two failures with two spares did not keep 16 lanes");
+  end
+  lane_traffic(100);
+endtask
+
+task automatic test_fail_no_spare();
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b00, URA_FEC_SSC3);
+  for (int dir = 0; dir < SIDES; dir++) begin
+    fail_under_traffic(dir, 1, $sformatf("%s->%s failure without spares", side_name(dir),
+                                         side_name(1 - dir)));
+    if (lane_width[dir] != 8) tb_fail("a failure without spares did not leave 8 lanes");
+  end
+  lane_traffic(100);
+endtask
+
+task automatic test_reversal();
+  bit settings[4][2] = '{'{1, 1}, '{1, 0}, '{0, 1}, '{1, 1}};
+  int widths[4] = '{16, 16, 16, 8};
+  for (int round = 0; round < 4; round++) begin
+    if (round > 0) lanes_take_down();
+    set_reversed(settings[round][0], settings[round][1]);
+    lanes_bring_up(widths[round], 2'b11, URA_FEC_SSC3);
+    set_backpressure(10, 10, 5);
+    lane_traffic(150);
+  end
+endtask
+
+task automatic test_reversal_repair();
+  int lanes[$];
+  errors_expected = 1;
+  set_reversed(1, 1);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  fail_under_traffic(0, 1, "A->B repair under reversal");
+
+  // Lane 0 arrives on receive lane 17, next to the spares
+  lanes = '{0};
+  set_backpressure(10, 10, 5);
+  top_up_traffic();
+  repeat ($urandom_range(100, 1500)) @(posedge clk);
+  fail_lanes(1, lanes, 0, $urandom);
+  wait_recovered("B->A lane 0 under reversal", 1);
+  drain(DRAIN_TIMEOUT);
+  fail_under_traffic(0, 1, "A->B second repair under reversal");
+  lane_traffic(100);
+endtask
+
+// Three cycles on one lane and none on the rest, then the reverse, at
+// each width in turn
+task automatic test_skew_each_lane();
+  int widths[3] = '{16, 8, 4};
+  for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+    for (int late = 0; late < 2; late++) begin
+      if (lane > 0 || late > 0) lanes_take_down();
+      for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+        int delay;
+        delay = ((l == lane) == (late == 0)) ? 3 : 0;
+        channel_ab.skew[l] = delay;
+        channel_ba.skew[l] = delay;
+      end
+      lanes_bring_up(widths[(2*lane+late)%3], 2'b11, URA_FEC_SSC3);
+      queue_random_reads(0, 8, 15, 8);
+      queue_random_reads(1, 8, 15, 8);
+      drain(DRAIN_TIMEOUT);
+    end
+  end
+endtask
+
+// A->B replays a window of 63 flits slowly and a lane fails in the middle.
+// Short marker periods and a marker error limit of 1 let the receiver find
+// the failure within a few hundred cycles, well inside the replay.
+task automatic test_lane_fail_mid_replay();
+  int bytes[$], nak_bytes[$];
+  int target, attempt;
+  bit placed;
+  longint unsigned sends_at_lock[256];
+  int next_at_lock;
+  errors_expected = 1;
+  placed = 0;
+  for (attempt = 0; attempt < 3 && !placed; attempt++) begin
+    if (attempt > 0) lanes_take_down();
+    set_marker_interval(8);
+    write_both(REG_MARKER_ERR_LIMIT, 32'd1);
+    write_both(REG_ACK_TIMEOUT, 32'd60000);
+    lanes_bring_up(16, 2'b00, URA_FEC_SSC3);
+    channel_ab.rate_divider = 8;
+
+    // Long reads from B fill A->B with R data
+    host_a.ar_gap_percent = 85;
+    for (int i = 0; i < 40; i++) queue_read(1, make_read(int'(BURST_INCR), 63, 4, i % 8));
+    queue_random_reads(0, 20, 3, 8);
+    wait_until_sent(0, 20, 200_000);
+
+    // Lose one DATA flit and the first NAK for it, so A fills its window
+    // before the repeated NAK starts a long replay
+    target = (flit_check[0].next_seq + 2) % 256;
+    uncorrectable_symbols(bytes);
+    uncorrectable_crc(nak_bytes);
+    aim_channel(0, 0, AIM_DATA, target, 0, 1, 1, bytes);
+    aim_channel(1, 0, AIM_NAK, target, 0, 1, 1, nak_bytes);
+    begin
+      longint unsigned starts, start;
+      starts = flit_check[0].replay_starts;
+      start  = cycle;
+      while (!(flit_check[0].replay_starts > starts && flit_check[0].last_replay_seq >= 0 &&
+               (flit_check[0].last_replay_seq - target + 256) % 256 >= 2 + attempt * 4)) begin
+        if (cycle - start > 200_000) tb_fail("no replay of the lost flit started");
+        @(posedge clk);
+      end
+    end
+    aims_off();
+    fail_random_lanes(0, 1);
+    wait_recovered($sformatf("A->B lane failure in a replay, attempt %0d", attempt + 1), 0);
+    next_at_lock = flit_check[0].next_seq;
+    for (int s = 0; s < 256; s++) sends_at_lock[s] = flit_check[0].seq_sends[s];
+    placed = monitor_ab.replay_seq_at_exit >= 0 &&
+        (monitor_ab.replay_seq_at_exit + 1) % 256 != next_at_lock;
+    $display("attempt %0d: last DATA flit before the recovery %s (sequence %0d, next new %0d)",
+             attempt + 1, monitor_ab.replay_seq_at_exit >= 0 ? "was a replay" : "was new data",
+             monitor_ab.replay_seq_at_exit, next_at_lock);
+    host_a.ar_gap_percent = 0;
+    channel_ab.rate_divider = 1;
+    drain(DRAIN_TIMEOUT);
+  end
+  if (!placed) tb_fail("the lane failure never met a replay in progress in 3 attempts");
+
+  // The replay started again after the recovery, at 8 lanes
+  begin
+    bit again;
+    again = 0;
+    for (int s = 0; s < 256; s++) begin
+      if (sends_at_lock[s] != 0 && flit_check[0].seq_sends[s] > sends_at_lock[s]) again = 1;
+    end
+    if (!again) tb_fail("no flit sent before the recovery was replayed after it");
+    if (monitor_ab.width != 8) tb_fail($sformatf("A->B at %0d lanes after the failure", monitor_ab.width));
+  end
+  lane_traffic(60);
+endtask
+
+// Host A never takes R beats and memory A never takes ARs, so side A's R and
+// AR receive queues fill, and then a B->A lane fails
+task automatic test_recovery_full_queues();
+  longint unsigned start;
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  host_a.r_stall_percent = 100;
+  memory_a.ar_stall_percent = 100;
+  for (int i = 0; i < 32; i++) queue_read(0, make_read(int'(BURST_INCR), 15, 4, i % 16));
+  for (int i = 0; i < 32; i++) queue_read(1, make_read(int'(BURST_INCR), 3, 4, i % 16));
+  start = cycle;
+  while (!(flit_check[1].sent[URA_CHAN_AR] - flit_check[0].freed[URA_CHAN_AR] == URA_DEPTH_AR &&
+           flit_check[1].sent[URA_CHAN_R] - flit_check[0].freed[URA_CHAN_R] == URA_DEPTH_R)) begin
+    if (cycle - start > 100_000) begin
+      tb_fail($sformatf(
+              "side A receive queues not full: R %0d sent %0d freed, AR %0d sent %0d freed",
+              flit_check[1].sent[URA_CHAN_R],
+              flit_check[0].freed[URA_CHAN_R],
+              flit_check[1].sent[URA_CHAN_AR],
+              flit_check[0].freed[URA_CHAN_AR]
+              ));
+    end
+    @(posedge clk);
+  end
+  repeat (500) @(posedge clk);
+  $display("side A holds %0d R and %0d AR records", flit_check[1].sent[URA_CHAN_R] -
+           flit_check[0].freed[URA_CHAN_R], flit_check[1].sent[URA_CHAN_AR] -
+           flit_check[0].freed[URA_CHAN_AR]);
+  fail_random_lanes(1, 1);
+  wait_recovered("B->A failure with side A queues full", 0);
+  repeat (2000) @(posedge clk);
+  fail_random_lanes(0, 1);
+  wait_recovered("A->B failure with side A queues full", 0);
+  host_a.r_stall_percent = 0;
+  memory_a.ar_stall_percent = 0;
+  drain(DRAIN_TIMEOUT);
+  lane_traffic(100);
+endtask
+
+// Link-up with FEC off while ACTIVE with FEC on: side A goes DOWN first,
+// the CONFIG with the other mode sends side B DOWN as well, and the link
+// then comes up with FEC off on both sides
+task automatic test_fec_change_active();
+  logic [URA_APB_DATA_BITS-1:0] value;
+  longint unsigned start;
+  ura_link_state_e states[SIDES];
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  write_both(REG_TRAIN_TIMEOUT, 32'd40000);
+  set_backpressure(10, 10, 20);
+  queue_random_reads(0, 200, 15, 32);
+  queue_random_reads(1, 200, 15, 32);
+  repeat ($urandom_range(300, 1500)) @(posedge clk);
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.host_link_lost(0);
+  model.host_link_lost(1);
+  model.make_optional();
+  host_a.drop_commands();
+  host_b.drop_commands();
+  firmware_a.ura_link_up(16, 2'b11, URA_FEC_NONE);
+
+  // A goes DOWN and trains again with FEC off. B, still ACTIVE, meets A's
+  // fresh training words at its next marker beat and goes DOWN, where it
+  // stays until its firmware brings it up with the old mode. The two then
+  // meet in CONFIG with different FEC modes.
+  start = cycle;
+  firmware_b.wait_state(URA_LINK_DOWN, 4 * (DEFAULT_MARKER_INTERVAL + 1));
+  firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+
+  // Both sides must reach DOWN together
+  forever begin
+    fork
+      firmware_a.link_state(states[0]);
+      firmware_b.link_state(states[1]);
+    join
+    if (states[0] == URA_LINK_DOWN && states[1] == URA_LINK_DOWN) break;
+    if (cycle - start > 200_000) begin
+      tb_fail($sformatf(
+              "after link-up with FEC off at side A, states %0d and %0d after %0d cycles",
+              states[0],
+              states[1],
+              cycle - start
+              ));
+    end
+    repeat (8) @(posedge clk);
+  end
+  $display("both sides DOWN %0d cycles after the link-up with a new FEC mode", cycle - start);
+  while (!all_idle()) begin
+    if (cycle - start > longint'(DRAIN_TIMEOUT)) tb_fail("reads outstanding after the FEC change");
+    @(posedge clk);
+  end
+  for (int side = 0; side < SIDES; side++) begin
+    fw_read(side, REG_IRQ_STATUS, value);
+    $display("side %s IRQ_STATUS %02x", side_name(side), value);
+    if (value[4]) tb_fail($sformatf("side %s reached DOWN by its training timeout", side_name(side)));
+  end
+  model.flush_wire();
+  model.flush_manager();
+  model.host_link_back(0);
+  model.host_link_back(1);
+  set_backpressure(10, 10, 5);
+  lanes_bring_up(16, 2'b11, URA_FEC_NONE);
+  for (int side = 0; side < SIDES; side++) begin
+    fw_read(side, REG_LINK_STATUS, value);
+    if (value[8]) tb_fail($sformatf("side %s LINK_STATUS.FEC reads 1", side_name(side)));
+  end
+  lane_traffic(200);
+endtask
+
+// Ready one cycle in 8, 4 and 2, and at random, at each width
+task automatic test_tx_ready_throttle();
+  int widths[3] = '{16, 8, 4};
+  int dividers[4] = '{8, 4, 2, 1};
+  for (int w = 0; w < 3; w++) begin
+    if (w > 0) lanes_take_down();
+    lanes_bring_up(widths[w], 2'b11, URA_FEC_SSC3);
+    for (int p = 0; p < 5; p++) begin
+      if (p < 4) begin
+        channel_ab.rate_divider = dividers[p];
+        channel_ba.rate_divider = dividers[(p+1)%4];
+        channel_ab.ready_percent = (p == 3) ? int'($urandom_range(20, 80)) : 100;
+        channel_ba.ready_percent = (p == 2) ? int'($urandom_range(20, 80)) : 100;
+      end else begin
+        channel_ab.rate_divider = int'($urandom_range(1, 3));
+        channel_ba.rate_divider = 1;
+        channel_ab.ready_percent = int'($urandom_range(10, 90));
+        channel_ba.ready_percent = int'($urandom_range(10, 90));
+      end
+      $display("%0d lanes: A->B ready 1 in %0d at %0d%%, B->A ready 1 in %0d at %0d%%", widths[w],
+               channel_ab.rate_divider, channel_ab.ready_percent, channel_ba.rate_divider,
+               channel_ba.ready_percent);
+      set_backpressure(10, 10, 5);
+      lane_traffic(40);
+    end
+    channel_ab.rate_divider = 1;
+    channel_ba.rate_divider = 1;
+    channel_ab.ready_percent = 100;
+    channel_ba.ready_percent = 100;
+  end
+endtask
+
+task automatic test_bringup_ber();
+  errors_expected = 1;
+  channel_ab.start_random_errors(1e-5);
+  channel_ba.start_random_errors(1e-5);
+  for (int round = 0; round < 50; round++) begin
+    if (round > 0) lanes_take_down();
+    lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+    queue_random_reads(0, 6, 15, 8);
+    queue_random_reads(1, 6, 15, 8);
+    drain(DRAIN_TIMEOUT);
+  end
+  $display("50 bring-ups with random errors, %0d and %0d bits flipped", channel_ab.bits_flipped,
+           channel_ba.bits_flipped);
+endtask
+
+// One bit flipped in one lane protocol word of a bring-up. The kinds are
+// learnt from a clean bring-up on a chosen lane: each training and deskew
+// word flavour, each distinct CONFIG word, and the first marker.
+task automatic test_bringup_bit_errors();
+  logic [URA_LANE_BITS-1:0] kinds[$], masks[$];
+  string names[$];
+  int lane, dir;
+  lane = int'($urandom_range(0, URA_NUM_PHY_LANES - 1));
+  dir  = int'($urandom_range(0, 1));
+  if (dir == 0) channel_ab.start_log(lane);
+  else channel_ba.start_log(lane);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  begin
+    logic [URA_LANE_BITS-1:0] seen_words[$];
+    seen_words = (dir == 0) ? channel_ab.word_log : channel_ba.word_log;
+    foreach (seen_words[i]) begin
+      logic [URA_LANE_BITS-1:0] word, mask;
+      bit known;
+      word = seen_words[i];
+      if (word[7:0] != lane_crc8(word)) continue;
+      case (word[31:24])
+        TRAINING_TAG, DESKEW_TAG: mask = 32'hFF07_0000;
+        CONFIG_TAG: mask = 32'hFFFF_FFFF;
+        default: continue;
+      endcase
+      known = 0;
+      foreach (kinds[k]) if (masks[k] == mask && (kinds[k] & mask) == (word & mask)) known = 1;
+      if (known) continue;
+      kinds.push_back(word);
+      masks.push_back(mask);
+      names.push_back($sformatf("%s word %08x", word[31:24] == CONFIG_TAG ? "CONFIG" :
+                                word[31:24] == DESKEW_TAG ? "deskew" : "training", word));
+    end
+  end
+  kinds.push_back({MARKER_TAG, 24'h0});
+  masks.push_back(32'hFF00_0000);
+  names.push_back("first marker");
+  $display("direction %s->%s lane %0d: %0d word kinds to hit", side_name(dir), side_name(1 - dir),
+           lane, kinds.size());
+  foreach (names[k]) $display("  %s", names[k]);
+  if (kinds.size() < 4) tb_fail("fewer than three lane protocol word kinds seen in a bring-up");
+
+  foreach (kinds[k]) begin
+    int bit_index, hits;
+    lanes_take_down();
+    bit_index = int'($urandom_range(0, URA_LANE_BITS - 1));
+    if (dir == 0) channel_ab.aim_word(lane, masks[k], kinds[k], 0, bit_index);
+    else channel_ba.aim_word(lane, masks[k], kinds[k], 0, bit_index);
+    lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+    hits = (dir == 0) ? channel_ab.word_aim_hits : channel_ba.word_aim_hits;
+    if (hits != 1) tb_fail($sformatf("the bit error for the %s was not applied", names[k]));
+    $display("%s: bit %0d flipped at cycle %0d, link ACTIVE at 16 lanes", names[k], bit_index,
+             (dir == 0) ? channel_ab.word_aim_cycle : channel_ba.word_aim_cycle);
+    queue_random_reads(0, 6, 15, 8);
+    queue_random_reads(1, 6, 15, 8);
+    drain(DRAIN_TIMEOUT);
+  end
+endtask
+
+// LANE_CORR of the receiving side moves only on the receive lane that
+// carries the damaged transmit lane, through reversal and a repair
+task automatic test_lane_corr_physical();
+  logic [URA_APB_DATA_BITS-1:0] value;
+  int in_use[$], target;
+  errors_expected = 1;
+  set_reversed(1, 1);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  fail_under_traffic(0, 1, "A->B repair before the LANE_CORR check");
+  used_lanes(0, in_use);
+  for (int round = 0; round < 2; round++) begin
+    longint unsigned corrections;
+    int rx_lane;
+    if (round == 0) begin
+      target = -1;
+      foreach (in_use[i]) if (in_use[i] >= URA_NUM_LANES) target = in_use[i];
+      if (target < 0) tb_fail("no spare in use after the repair");
+    end else begin
+      in_use.shuffle();
+      target = in_use[0];
+    end
+    rx_lane = URA_NUM_PHY_LANES - 1 - target;
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      fw_write(1, 12'(int'(REG_LANE_CORR) + 4 * l), 32'h0);
+      fw_write(0, 12'(int'(REG_LANE_CORR) + 4 * l), 32'h0);
+    end
+    channel_ab.corr_flits = 0;
+    channel_ab.corr_lane = target;
+    lane_traffic(60);
+    channel_ab.corr_lane = -1;
+    repeat (100) @(posedge clk);
+    corrections = channel_ab.corr_flits;
+    $display("A->B transmit lane %0d (receive lane %0d): %0d flits with one bit error", target,
+             rx_lane, corrections);
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      fw_read(1, 12'(int'(REG_LANE_CORR) + 4 * l), value);
+      if (l == rx_lane && longint'(value) != corrections) begin
+        tb_fail($sformatf("side B LANE_CORR[%0d] %0d, expected %0d", l, value, corrections));
+      end
+      if (l != rx_lane && value != 0) begin
+        tb_fail($sformatf(
+                "side B LANE_CORR[%0d] %0d, expected 0 (errors on receive lane %0d)",
+                l,
+                value,
+                rx_lane
+                ));
+      end
+      fw_read(0, 12'(int'(REG_LANE_CORR) + 4 * l), value);
+      if (value != 0) tb_fail($sformatf("side A LANE_CORR[%0d] %0d on a clean direction", l, value));
+    end
+    if (corrections < 100) tb_fail($sformatf("only %0d flits damaged", corrections));
+  end
+endtask
+
+// Lanes of A->B fail until fewer than 4 are good. Both sides go DOWN and
+// complete their outstanding reads with SLVERR.
+task automatic test_peer_down_below_4();
+  int in_use[$], chosen[$];
+  longint unsigned first_down, bound, marker_period, start;
+  longint unsigned slverr_before[SIDES];
+  int outstanding[SIDES];
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b00, URA_FEC_SSC3);
+  fail_under_traffic(0, 1, "A->B to 8 lanes");
+  fail_under_traffic(0, 8, "A->B to 4 lanes");
+
+  // Slow memories keep reads outstanding at both hosts
+  write_both(REG_IRQ_ENABLE, 32'h2);
+  irq_rise = '{0, 0};
+  memory_a.max_delay = 3000;
+  memory_b.max_delay = 3000;
+  queue_random_reads(0, 40, 7, 32);
+  queue_random_reads(1, 40, 7, 32);
+  repeat (1000) @(posedge clk);
+  outstanding = '{model.host_outstanding(0), model.host_outstanding(1)};
+  slverr_before = '{model.slverr_reads[0], model.slverr_reads[1]};
+  check_recoveries();
+  used_lanes(0, in_use);
+  chosen = in_use;
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.host_link_lost(0);
+  model.host_link_lost(1);
+  model.make_optional();
+  host_a.drop_commands();
+  host_b.drop_commands();
+  start = cycle;
+  fail_lanes(0, chosen, 0, $urandom);
+  $display("%0d and %0d reads outstanding at hosts A and B", outstanding[0], outstanding[1]);
+
+  while (irq_rise[0] == 0 || irq_rise[1] == 0) begin
+    if (cycle - start > longint'(BRINGUP_TIMEOUT)) begin
+      ura_link_state_e states[SIDES];
+      firmware_a.link_state(states[0]);
+      firmware_b.link_state(states[1]);
+      tb_fail($sformatf(
+              "no DOWN %0d cycles after A->B dropped below 4 lanes: states %0d %0d, LINK_DOWN interrupt at %0d %0d",
+              cycle - start,
+              states[0],
+              states[1],
+              irq_rise[0],
+              irq_rise[1]
+              ));
+    end
+    @(posedge clk);
+  end
+  first_down = (irq_rise[0] < irq_rise[1]) ? irq_rise[0] : irq_rise[1];
+  marker_period = longint'(DEFAULT_MARKER_INTERVAL + 1);
+  bound = 2 * marker_period + 64;
+  $display("LINK_DOWN interrupt at A %0d and B %0d cycles after the failure, bound %0d between them",
+           irq_rise[0] - start, irq_rise[1] - start, bound);
+  if (irq_rise[0] - first_down > bound || irq_rise[1] - first_down > bound) begin
+    tb_fail($sformatf(
+            "the second side went DOWN %0d cycles after the first, bound %0d (two marker periods)",
+            (irq_rise[0] > irq_rise[1]) ? irq_rise[0] - irq_rise[1] : irq_rise[1] - irq_rise[0],
+            bound
+            ));
+  end
+  model.okay_deadline[0] = irq_rise[0] + 2;
+  model.okay_deadline[1] = irq_rise[1] + 2;
+  fork
+    firmware_a.wait_state(URA_LINK_DOWN, 1000);
+    firmware_b.wait_state(URA_LINK_DOWN, 1000);
+  join
+  while (!all_idle()) begin
+    if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+      tb_fail($sformatf(
+              "reads outstanding at host A %0d, host B %0d after DOWN",
+              model.host_outstanding(
+                  0
+              ),
+              model.host_outstanding(
+                  1
+              )
+              ));
+    end
+    @(posedge clk);
+  end
+  for (int side = 0; side < SIDES; side++) begin
+    if (outstanding[side] > 0 && model.slverr_reads[side] == slverr_before[side]) begin
+      tb_fail($sformatf(
+              "host %s had %0d reads outstanding at DOWN and saw no SLVERR",
+              side_name(
+                  side
+              ),
+              outstanding[side]
+              ));
+    end
+  end
+  model.okay_deadline = '{'1, '1};
+  write_both(REG_IRQ_ENABLE, 32'h0);
+
+  // Counters and interrupt state of the session that ended
+  for (int side = 0; side < SIDES; side++) begin
+    fw_write(side, 12'(int'(REG_COUNTERS) + 4 * CNT_RECOVERIES), 32'h0);
+    fw_write(side, REG_IRQ_STATUS, 32'h1E);
+  end
+  model.flush_wire();
+  model.flush_manager();
+  model.host_link_back(0);
+  model.host_link_back(1);
+  memory_a.max_delay = 5;
+  memory_b.max_delay = 5;
+  heal_all();
+  lanes_bring_up(16, 2'b00, URA_FEC_SSC3);
+  lane_traffic(100);
+endtask
+
+// A long run with random errors at each width: no lane marked failed
+task automatic test_ber_marker_window();
+  int widths[3] = '{16, 8, 4};
+  logic [URA_APB_DATA_BITS-1:0] value;
+  errors_expected = 1;
+  for (int w = 0; w < 3; w++) begin
+    longint unsigned start, marker_errors;
+    if (w > 0) lanes_take_down();
+    lanes_bring_up(widths[w], 2'b11, URA_FEC_SSC3);
+    channel_ab.start_random_errors(1e-5);
+    channel_ba.start_random_errors(1e-5);
+    set_backpressure(5, 5, 4);
+    start = cycle;
+    while (cycle - start < 200_000) begin
+      top_up_traffic();
+      repeat (64) @(posedge clk);
+      if (monitor_ab.exits != 0 || monitor_ba.exits != 0) begin
+        tb_fail($sformatf("%0d lanes: the link left ACTIVE under random errors", widths[w]));
+      end
+    end
+    host_a.drop_commands();
+    host_b.drop_commands();
+    drain(DRAIN_TIMEOUT);
+    channel_ab.stop_random_errors();
+    channel_ba.stop_random_errors();
+    check_lanes_status($sformatf("%0d lanes after 200,000 cycles at 1e-5", widths[w]));
+    marker_errors = 0;
+    for (int side = 0; side < SIDES; side++) begin
+      for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+        fw_read(side, 12'(int'(REG_LANE_MARKER_ERR) + 4 * l), value);
+        marker_errors += longint'(value);
+      end
+    end
+    $display("%0d lanes: %0d marker check failures on both sides, no lane failed", widths[w],
+             marker_errors);
+    if (marker_errors == 0) tb_fail("random errors caused no marker check failure");
+  end
+endtask
+
+// Test selection for this group
+function automatic bit lanes_has(string name);
+  return name inside {"degrade_16_to_8", "degrade_8_to_4", "repair_one_spare",
+                      "repair_two_spares", "fail_no_spare", "reversal", "reversal_repair",
+                      "skew_each_lane", "lane_fail_mid_replay", "recovery_full_queues",
+                      "fec_change_active", "tx_ready_throttle", "bringup_ber",
+                      "bringup_bit_errors", "lane_corr_physical", "peer_down_below_4",
+                      "ber_marker_window"};
+endfunction
+
+function automatic void lanes_setup(string name);
+  custom_link_up = 1;
+  watchdog_limit = 6_000_000;
+  monitor_ab.exits_allowed = 1;
+  monitor_ba.exits_allowed = 1;
+  if (name inside {"reversal_repair", "lane_corr_physical"}) set_reversed(1, 1);
+endfunction
+
+`URA_TEST_THEN(degrade_16_to_8, check_recoveries)
+`URA_TEST_THEN(degrade_8_to_4, check_recoveries)
+`URA_TEST_THEN(repair_one_spare, check_recoveries)
+`URA_TEST_THEN(repair_two_spares, check_recoveries)
+`URA_TEST_THEN(fail_no_spare, check_recoveries)
+`URA_TEST_THEN(reversal, check_recoveries)
+`URA_TEST_THEN(reversal_repair, check_recoveries)
+`URA_TEST_THEN(skew_each_lane, check_recoveries)
+`URA_TEST_THEN(lane_fail_mid_replay, check_recoveries)
+`URA_TEST_THEN(recovery_full_queues, check_recoveries)
+`URA_TEST_THEN(fec_change_active, check_recoveries)
+`URA_TEST_THEN(tx_ready_throttle, check_recoveries)
+`URA_TEST_THEN(bringup_ber, check_recoveries)
+`URA_TEST_THEN(bringup_bit_errors, check_recoveries)
+`URA_TEST_THEN(lane_corr_physical, check_recoveries)
+`URA_TEST_THEN(peer_down_below_4, check_recoveries)
+`URA_TEST_THEN(ber_marker_window, check_recoveries)

@@ -1,0 +1,965 @@
+// Write, stream, message and mixed traffic tests, included in tb_top
+
+localparam real GOODPUT_TARGET_PERCENT = 95.0;
+localparam int GOODPUT_WINDOW_FLITS = 600;
+localparam int GOODPUT_WARMUP_FLITS = 200;
+
+// Write bursts --------------------------------------------------------------
+
+// Strobe modes: every active lane, a random subset of them, or either at random
+localparam int STROBES_FULL = 0;
+localparam int STROBES_RANDOM = 1;
+localparam int STROBES_MIXED = 2;
+
+function automatic ura_tb_write make_write(int burst_kind, int length, int size, int id,
+                                           int strobes);
+  ura_tb_write wr;
+  logic [63:0] addr;
+  int low, high;
+  bit subset;
+  wr = new();
+  wr.rec = make_read(burst_kind, length, size, id);
+  for (int beat = 0; beat <= int'(wr.rec.attr.len); beat++) begin
+    logic [URA_AXI_DATA_BITS-1:0] data;
+    logic [URA_AXI_STRB_BITS-1:0] strb;
+    for (int w = 0; w < URA_AXI_DATA_BITS / 32; w++) data[32*w+:32] = $urandom;
+    addr = beat_address(wr.rec.addr, wr.rec.attr.len, wr.rec.attr.size, wr.rec.attr.burst, beat);
+    beat_lanes(addr, wr.rec.attr.size, low, high);
+    subset = (strobes == STROBES_RANDOM) || (strobes == STROBES_MIXED && $urandom_range(0, 1));
+    strb = '0;
+    for (int b = low; b <= high; b++) strb[b] = subset ? 1'($urandom_range(0, 1)) : 1'b1;
+    wr.data.push_back(data);
+    wr.strb.push_back(strb);
+  end
+  return wr;
+endfunction
+
+function automatic void queue_write(int side, ura_tb_write wr);
+  if (side == 0) host_a.queue_write(wr);
+  else host_b.queue_write(wr);
+endfunction
+
+function automatic void queue_random_writes(int side, int count, int max_length, int id_count,
+                                            int strobes, int max_size);
+  ura_tb_write wr;
+  for (int i = 0; i < count; i++) begin
+    int burst;
+    burst = int'($urandom_range(0, 2));
+    wr = make_write(burst, (burst == int'(BURST_INCR)) ? int'($urandom_range(0, max_length)) : -1,
+                    int'($urandom_range(0, max_size)), int'($urandom_range(0, id_count - 1)),
+                    strobes);
+    queue_write(side, wr);
+  end
+endfunction
+
+function automatic void set_write_backpressure(int host_percent, int memory_percent, int delay);
+  host_a.aw_gap_percent = host_percent;
+  host_a.w_gap_percent = host_percent;
+  host_a.b_stall_percent = host_percent;
+  host_b.aw_gap_percent = host_percent;
+  host_b.w_gap_percent = host_percent;
+  host_b.b_stall_percent = host_percent;
+  host_a.w_early_percent = 30;
+  host_b.w_early_percent = 30;
+  memory_a.aw_stall_percent = memory_percent;
+  memory_a.w_stall_percent = memory_percent;
+  memory_a.b_gap_percent = memory_percent;
+  memory_a.max_delay = delay;
+  memory_b.aw_stall_percent = memory_percent;
+  memory_b.w_stall_percent = memory_percent;
+  memory_b.b_gap_percent = memory_percent;
+  memory_b.max_delay = delay;
+endfunction
+
+// Stream and messages ---------------------------------------------------------
+
+function automatic void queue_packets(int side, int count, int min_length, int max_length);
+  for (int i = 0; i < count; i++) begin
+    if (side == 0) source_a.queue_packet(int'($urandom_range(min_length, max_length)));
+    else source_b.queue_packet(int'($urandom_range(min_length, max_length)));
+  end
+endfunction
+
+function automatic void queue_messages(int side, int count);
+  if (side == 0) messages_a.queue_messages(count);
+  else messages_b.queue_messages(count);
+endfunction
+
+function automatic void set_stream_backpressure(int source_percent, int sink_percent);
+  source_a.gap_percent = source_percent;
+  source_b.gap_percent = source_percent;
+  sink_a.stall_percent = sink_percent;
+  sink_b.stall_percent = sink_percent;
+endfunction
+
+function automatic void set_message_backpressure(int source_percent, int sink_percent);
+  messages_a.gap_percent = source_percent;
+  messages_b.gap_percent = source_percent;
+  messages_a.stall_percent = sink_percent;
+  messages_b.stall_percent = sink_percent;
+endfunction
+
+// Every kind of traffic on one side
+function automatic void queue_all_traffic(int side, int scale);
+  queue_random_reads(side, 4 * scale, 15, 32);
+  queue_random_writes(side, 4 * scale, 15, 32, STROBES_MIXED, 4);
+  queue_packets(side, scale, 1, 1500);
+  queue_messages(side, 4 * scale);
+endfunction
+
+function automatic void drop_all_commands(int side);
+  if (side == 0) begin
+    host_a.drop_commands();
+    source_a.drop_packets();
+    messages_a.drop_messages();
+  end else begin
+    host_b.drop_commands();
+    source_b.drop_packets();
+    messages_b.drop_messages();
+  end
+endfunction
+
+function automatic void set_link_down_knobs(int side, bit down);
+  if (side == 0) begin
+    host_a.link_down = down;
+    source_a.link_down = down;
+    messages_a.link_down = down;
+  end else begin
+    host_b.link_down = down;
+    source_b.link_down = down;
+    messages_b.link_down = down;
+  end
+endfunction
+
+function automatic void traffic_summary();
+  for (int d = 0; d < SIDES; d++) begin
+    $display(
+        "%s->%s: reads %0d (SLVERR %0d), writes %0d (SLVERR %0d), W beats checked %0d null %0d, packets %0d (truncated %0d, dropped at input %0d), bytes %0d, chunks %0d, messages %0d (dropped at input %0d)",
+        side_name(d), side_name(1 - d), model.reads_done[d], model.slverr_reads[d],
+        model.writes_done[d], model.slverr_writes[d], model.w_checked[1-d],
+        model.w_null_beats[1-d], model.packets_done[d], model.packets_truncated[d],
+        model.packets_dropped[d], model.stream_bytes[d], model.chunks_checked[d],
+        model.msgs_done[d], model.msgs_dropped[d]);
+  end
+endfunction
+
+// Bring-up at a width
+task automatic link_up_lanes(int lanes, ura_fec_e fec);
+  int lane_of[URA_NUM_LANES];
+  for (int k = 0; k < URA_NUM_LANES; k++) lane_of[k] = (k < lanes) ? k : 0;
+  monitor_ab.set_map(lanes, lane_of);
+  monitor_ba.set_map(lanes, lane_of);
+  channel_ab.set_map(lanes, lane_of);
+  channel_ba.set_map(lanes, lane_of);
+  fork
+    begin
+      firmware_a.program_default_table(fec);
+      firmware_a.ura_link_up(lanes, 2'b11, fec);
+    end
+    begin
+      firmware_b.program_default_table(fec);
+      firmware_b.ura_link_up(lanes, 2'b11, fec);
+    end
+  join
+  wait_active(fec);
+endtask
+
+// Tests -----------------------------------------------------------------------
+
+task automatic test_writes_random();
+  set_write_backpressure(int'($urandom_range(10, 50)), int'($urandom_range(10, 50)),
+                         int'($urandom_range(0, 60)));
+  queue_random_writes(0, 300, 31, 16, STROBES_MIXED, 4);
+  queue_random_writes(1, 300, 31, 16, STROBES_MIXED, 4);
+  for (int i = 0; i < 8; i++) queue_write(0, make_write(int'(BURST_INCR), 255, 4, -1, STROBES_MIXED));
+  drain(DRAIN_TIMEOUT);
+
+  // Slow responses: the hosts fill all 32 write slots
+  memory_a.max_delay = 400;
+  memory_b.max_delay = 400;
+  queue_random_writes(0, 100, 3, 256, STROBES_FULL, 4);
+  queue_random_writes(1, 100, 3, 256, STROBES_FULL, 4);
+  drain(DRAIN_TIMEOUT);
+  traffic_summary();
+  $display("writes outstanding at most: host A %0d, host B %0d (limit %0d)", host_a.write_peak,
+           host_b.write_peak, URA_AXI_OUTSTANDING);
+  if (host_a.write_peak < URA_AXI_OUTSTANDING || host_b.write_peak < URA_AXI_OUTSTANDING) begin
+    tb_fail($sformatf("hosts reached only %0d and %0d writes outstanding, %0d wanted",
+                      host_a.write_peak, host_b.write_peak, URA_AXI_OUTSTANDING));
+  end
+endtask
+
+task automatic test_writes_narrow_strobes();
+  set_write_backpressure(20, 20, 10);
+  for (int side = 0; side < SIDES; side++) begin
+    for (int size = 0; size <= 4; size++) begin
+      for (int k = 0; k < 4; k++) begin
+        queue_write(side, make_write(int'(BURST_WRAP), (2 << k) - 1, size, -1, STROBES_RANDOM));
+        queue_write(side, make_write(int'(BURST_FIXED), int'($urandom_range(0, 15)), size, -1,
+                                     STROBES_RANDOM));
+        queue_write(side, make_write(int'(BURST_INCR), int'($urandom_range(0, 40)), size, -1,
+                                     STROBES_RANDOM));
+        queue_write(side, make_write(int'(BURST_INCR), int'($urandom_range(0, 40)), size, -1,
+                                     STROBES_FULL));
+      end
+    end
+    queue_random_writes(side, 150, 20, 8, STROBES_RANDOM, 3);
+  end
+  drain(DRAIN_TIMEOUT);
+  traffic_summary();
+endtask
+
+task automatic test_reads_writes_both_ways();
+  set_backpressure(15, 15, 8);
+  set_write_backpressure(15, 15, 8);
+  for (int side = 0; side < SIDES; side++) begin
+    queue_random_reads(side, 300, 31, 32);
+    queue_random_writes(side, 300, 31, 32, STROBES_MIXED, 4);
+  end
+  drain(DRAIN_TIMEOUT);
+  traffic_summary();
+endtask
+
+task automatic test_stream_random();
+  set_stream_backpressure(int'($urandom_range(0, 40)), int'($urandom_range(0, 40)));
+  queue_packets(0, 10, 1, 70);
+  queue_packets(1, 10, 1, 70);
+  queue_packets(0, 120, 1, 3000);
+  queue_packets(1, 120, 1, 3000);
+  drain(DRAIN_TIMEOUT);
+  source_a.sparse = 0;
+  source_b.sparse = 0;
+  queue_packets(0, 40, 40, 2100);
+  queue_packets(1, 40, 40, 2100);
+  drain(DRAIN_TIMEOUT);
+  traffic_summary();
+endtask
+
+task automatic test_messages();
+  set_message_backpressure(int'($urandom_range(0, 50)), int'($urandom_range(0, 50)));
+  queue_messages(0, 500);
+  queue_messages(1, 500);
+  drain(DRAIN_TIMEOUT);
+  set_message_backpressure(0, 0);
+  queue_messages(0, 300);
+  queue_messages(1, 300);
+  drain(DRAIN_TIMEOUT);
+  traffic_summary();
+endtask
+
+task automatic test_all_traffic();
+  set_backpressure(20, 20, 10);
+  set_write_backpressure(20, 20, 10);
+  set_stream_backpressure(20, 20);
+  set_message_backpressure(30, 30);
+  queue_all_traffic(0, 60);
+  queue_all_traffic(1, 60);
+  drain(DRAIN_TIMEOUT);
+  traffic_summary();
+endtask
+
+// Reset of one adapter with its own host, memory, stream and message models,
+// and an access on every port in the first cycle after the reset ends
+task automatic reset_one_side(int victim);
+  int peer;
+  longint unsigned start;
+  logic [URA_APB_DATA_BITS-1:0] irq_status;
+  int reads_out, writes_out;
+  longint unsigned slverr_before;
+
+  peer = 1 - victim;
+  queue_all_traffic(0, 40);
+  queue_all_traffic(1, 40);
+  repeat ($urandom_range(400, 1500)) @(posedge clk);
+
+  @(negedge clk);
+  if (victim == 0) rst_n_a = 1'b0;
+  else rst_n_b = 1'b0;
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.flush_side(victim);
+  model.traffic_link_lost();
+  drop_all_commands(peer);
+  reads_out = model.host_outstanding(peer);
+  writes_out = model.host_writes_outstanding(peer);
+  slverr_before = model.slverr_reads[peer] + model.slverr_writes[peer];
+  $display("reset of side %s with %0d reads and %0d writes outstanding at side %s, sink %s %s",
+           side_name(victim), reads_out, writes_out, side_name(peer), side_name(peer),
+           model.sink_open[peer] ? "inside a packet" : "between packets");
+  repeat ($urandom_range(5, 40)) @(posedge clk);
+
+  // Accesses armed for the first cycle after reset meet a link that is DOWN
+  @(negedge clk);
+  set_link_down_knobs(victim, 1);
+  if (victim == 0) begin
+    host_a.arm_exit_read(make_read(-1, -1, -1, -1));
+    host_a.arm_exit_write(make_write(-1, -1, -1, -1, STROBES_MIXED));
+    source_a.arm_exit_packet(int'($urandom_range(1, 300)));
+    messages_a.arm_exit_message();
+  end else begin
+    host_b.arm_exit_read(make_read(-1, -1, -1, -1));
+    host_b.arm_exit_write(make_write(-1, -1, -1, -1, STROBES_MIXED));
+    source_b.arm_exit_packet(int'($urandom_range(1, 300)));
+    messages_b.arm_exit_message();
+  end
+  @(negedge clk);
+  if (victim == 0) rst_n_a = 1'b1;
+  else rst_n_b = 1'b1;
+  @(posedge clk);
+  #1ps;
+  if (victim == 0) begin
+    if (!s_axi_arvalid_a || !s_axi_awvalid_a || !s_axi_wvalid_a || !s_axis_tvalid_a ||
+        !msg_in_valid_a)
+      tb_fail("side A models offer no access in the first cycle after reset");
+  end else begin
+    if (!s_axi_arvalid_b || !s_axi_awvalid_b || !s_axi_wvalid_b || !s_axis_tvalid_b ||
+        !msg_in_valid_b)
+      tb_fail("side B models offer no access in the first cycle after reset");
+  end
+
+  // The peer completes everything outstanding once its link is DOWN
+  start = cycle;
+  fork
+    begin
+      while (!all_idle()) begin
+        if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+          tb_fail($sformatf(
+                  "after the reset of side %s: reads outstanding at host A %0d, host B %0d, writes A %0d, B %0d, sink A %s, sink B %s",
+                  side_name(victim), model.host_outstanding(0), model.host_outstanding(1),
+                  model.host_writes_outstanding(0), model.host_writes_outstanding(1),
+                  model.sink_open[0] ? "open" : "closed", model.sink_open[1] ? "open" : "closed"));
+        end
+        @(posedge clk);
+      end
+    end
+    begin
+      if (peer == 0) firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+      else firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+      model.okay_deadline[peer] = cycle + 2;
+    end
+  join
+  model.okay_deadline[peer] = '1;
+  if (peer == 0) firmware_a.apb_read(REG_IRQ_STATUS, irq_status);
+  else firmware_b.apb_read(REG_IRQ_STATUS, irq_status);
+  if (!irq_status[1]) begin
+    tb_fail($sformatf("side %s reads DOWN but IRQ_STATUS.LINK_DOWN is clear", side_name(peer)));
+  end
+  if (reads_out + writes_out > 0 &&
+      model.slverr_reads[peer] + model.slverr_writes[peer] == slverr_before) begin
+    tb_fail($sformatf("host %s had %0d reads and %0d writes outstanding at the peer reset and saw no SLVERR",
+                      side_name(peer), reads_out, writes_out));
+  end
+  if (model.sink_open[peer]) begin
+    tb_fail($sformatf("sink %s left inside a packet after the link went DOWN", side_name(peer)));
+  end
+  traffic_summary();
+
+  // Back up, with every kind of traffic both ways
+  model.flush_wire();
+  model.flush_manager();
+  set_link_down_knobs(0, 0);
+  set_link_down_knobs(1, 0);
+  model.traffic_link_back();
+  if (peer == 0) firmware_a.apb_write(REG_IRQ_STATUS, 32'h1F);
+  else firmware_b.apb_write(REG_IRQ_STATUS, 32'h1F);
+  link_up_both(URA_FEC_SSC3);
+  queue_all_traffic(0, 15);
+  queue_all_traffic(1, 15);
+  drain(DRAIN_TIMEOUT);
+endtask
+
+task automatic test_reset_each_side_all_traffic();
+  set_backpressure(10, 20, 10);
+  set_write_backpressure(10, 20, 10);
+  set_stream_backpressure(10, 10);
+  set_message_backpressure(20, 20);
+  reset_one_side(int'($urandom_range(0, 1)));
+  reset_one_side(0);
+  reset_one_side(1);
+  traffic_summary();
+endtask
+
+// Link DOWN by firmware of one side with transfers outstanding on every port
+task automatic test_down_all_ports();
+  int requester;
+  longint unsigned start;
+  int reads_out[SIDES], writes_out[SIDES];
+  longint unsigned slverr_before[SIDES], truncated_before;
+  bit sink_was_open[SIDES];
+
+  set_backpressure(10, 30, 20);
+  set_write_backpressure(10, 30, 20);
+  set_stream_backpressure(5, 30);
+  set_message_backpressure(10, 60);
+  for (int round = 0; round < 3; round++) begin
+    requester = (round < 2) ? round : int'($urandom_range(0, 1));
+    queue_all_traffic(0, 40);
+    queue_all_traffic(1, 40);
+
+    // Wait for something outstanding on every port
+    start = cycle;
+    while (!(model.host_outstanding(0) > 0 && model.host_outstanding(1) > 0 &&
+             model.host_writes_outstanding(0) > 0 && model.host_writes_outstanding(1) > 0 &&
+             model.sink_open[0] && model.sink_open[1])) begin
+      if (cycle - start > 60_000) tb_fail("traffic never had every port busy at once");
+      @(posedge clk);
+    end
+    repeat ($urandom_range(0, 30)) @(posedge clk);
+
+    monitor_ab.stop();
+    monitor_ba.stop();
+    model.traffic_link_lost();
+    drop_all_commands(0);
+    drop_all_commands(1);
+    truncated_before = model.packets_truncated[0] + model.packets_truncated[1];
+    for (int s = 0; s < SIDES; s++) begin
+      reads_out[s] = model.host_outstanding(s);
+      writes_out[s] = model.host_writes_outstanding(s);
+      slverr_before[s] = model.slverr_reads[s] + model.slverr_writes[s];
+      sink_was_open[s] = model.sink_open[s];
+    end
+    $display("link DOWN from side %s with reads A %0d B %0d, writes A %0d B %0d outstanding",
+             side_name(requester), reads_out[0], reads_out[1], writes_out[0], writes_out[1]);
+    if (requester == 0) firmware_a.ura_link_down();
+    else firmware_b.ura_link_down();
+    fork
+      begin
+        firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+        model.okay_deadline[0] = cycle + 2;
+      end
+      begin
+        firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+        model.okay_deadline[1] = cycle + 2;
+      end
+    join
+
+    // New transfers while DOWN: AXI completes with SLVERR, stream and messages are dropped
+    set_link_down_knobs(0, 1);
+    set_link_down_knobs(1, 1);
+    queue_all_traffic(0, 3);
+    queue_all_traffic(1, 3);
+    start = cycle;
+    while (!all_idle()) begin
+      if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+        tb_fail($sformatf(
+                "with the link DOWN: reads outstanding A %0d B %0d, writes A %0d B %0d, sink A %0d B %0d, memory A %0d B %0d",
+                model.host_outstanding(0), model.host_outstanding(1),
+                model.host_writes_outstanding(0), model.host_writes_outstanding(1),
+                model.sink_open[0], model.sink_open[1], memory_a.idle(), memory_b.idle()));
+      end
+      @(posedge clk);
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      if (reads_out[s] + writes_out[s] > 0 &&
+          model.slverr_reads[s] + model.slverr_writes[s] == slverr_before[s]) begin
+        tb_fail($sformatf("host %s had transfers outstanding at DOWN and saw no SLVERR",
+                          side_name(s)));
+      end
+    end
+    if (model.packets_truncated[0] + model.packets_truncated[1] == truncated_before &&
+        (sink_was_open[0] || sink_was_open[1])) begin
+      $display("note: no packet reached a sink truncated, the open packets ended before DOWN");
+    end
+    traffic_summary();
+
+    // Back up
+    model.okay_deadline[0] = '1;
+    model.okay_deadline[1] = '1;
+    model.flush_wire();
+    model.flush_manager();
+    set_link_down_knobs(0, 0);
+    set_link_down_knobs(1, 0);
+    model.traffic_link_back();
+    link_up_both(URA_FEC_SSC3);
+    queue_all_traffic(0, 10);
+    queue_all_traffic(1, 10);
+    drain(DRAIN_TIMEOUT);
+  end
+  traffic_summary();
+endtask
+
+// Long write bursts held up at the far memory when the link goes DOWN. The
+// manager finishes every burst it started with null beats and holds every AW
+// it offered until the memory takes it.
+task automatic test_write_orphan_down();
+  longint unsigned start;
+  longint unsigned null_before;
+  set_write_backpressure(0, 0, 0);
+  for (int round = 0; round < 3; round++) begin
+    memory_a.aw_stall_percent = 85;
+    memory_b.aw_stall_percent = 85;
+    memory_a.w_stall_percent = 70;
+    memory_b.w_stall_percent = 70;
+    for (int i = 0; i < 20; i++) begin
+      queue_write(0, make_write(int'(BURST_INCR), int'($urandom_range(64, 255)), 4, -1,
+                                STROBES_MIXED));
+      queue_write(1, make_write(int'(BURST_INCR), int'($urandom_range(64, 255)), 4, -1,
+                                STROBES_MIXED));
+    end
+    start = cycle;
+    while (!(memory_a.writes.size() > 0 && memory_b.writes.size() > 0 && memory_a.awvalid &&
+             memory_b.awvalid && memory_a.writes[0].beat > 2 && memory_b.writes[0].beat > 2)) begin
+      if (cycle - start > 100_000) tb_fail("far memories never held a burst and an AW at once");
+      @(posedge clk);
+    end
+    monitor_ab.stop();
+    monitor_ba.stop();
+    model.traffic_link_lost();
+    drop_all_commands(0);
+    drop_all_commands(1);
+    null_before = model.w_null_beats[0] + model.w_null_beats[1];
+    if (round == 2) firmware_b.ura_link_down();
+    else firmware_a.ura_link_down();
+    fork
+      begin
+        firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+        model.okay_deadline[0] = cycle + 2;
+      end
+      begin
+        firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+        model.okay_deadline[1] = cycle + 2;
+      end
+    join
+    memory_a.aw_stall_percent = 20;
+    memory_b.aw_stall_percent = 20;
+    memory_a.w_stall_percent = 20;
+    memory_b.w_stall_percent = 20;
+    start = cycle;
+    while (!all_idle()) begin
+      if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+        tb_fail($sformatf(
+                "after DOWN: writes outstanding at host A %0d B %0d, bursts owed data at memory A %0d B %0d, AW waiting A %0d B %0d",
+                model.host_writes_outstanding(0), model.host_writes_outstanding(1),
+                memory_a.writes.size(), memory_b.writes.size(), memory_a.awvalid,
+                memory_b.awvalid));
+      end
+      @(posedge clk);
+    end
+    if (model.w_null_beats[0] + model.w_null_beats[1] == null_before) begin
+      tb_fail("no burst was finished with null beats after DOWN");
+    end
+    $display("round %0d: null beats at memory A %0d B %0d, bursts finished with null beats A %0d B %0d",
+             round, model.w_null_beats[0], model.w_null_beats[1], memory_a.null_bursts,
+             memory_b.null_bursts);
+    model.okay_deadline[0] = '1;
+    model.okay_deadline[1] = '1;
+    model.flush_wire();
+    model.flush_manager();
+    model.traffic_link_back();
+    link_up_both(URA_FEC_SSC3);
+    memory_a.aw_stall_percent = 10;
+    memory_b.aw_stall_percent = 10;
+    queue_random_writes(0, 30, 15, 16, STROBES_MIXED, 4);
+    queue_random_writes(1, 30, 15, 16, STROBES_MIXED, 4);
+    drain(DRAIN_TIMEOUT);
+  end
+  traffic_summary();
+endtask
+
+// Goodput -----------------------------------------------------------------------
+
+bit goodput_feeding;
+int goodput_failures;
+
+task automatic feed_packets(bit both, int length);
+  while (goodput_feeding) begin
+    if (source_a.beats.size() < 128) source_a.queue_packet(length);
+    if (both && source_b.beats.size() < 128) source_b.queue_packet(length);
+    @(posedge clk);
+  end
+endtask
+
+task automatic measure_goodput(int lanes, int divider, ura_fec_e fec, bit both, int length);
+  int payload, window, warmup;
+  longint unsigned bytes_ab, bytes_ba, start;
+  real capacity, percent_ab, percent_ba, percent;
+  string line;
+  payload = (fec == URA_FEC_SSC3) ? URA_PAYLOAD_FEC_BYTES : URA_PAYLOAD_MAX_BYTES;
+  set_rate(divider);
+  window = GOODPUT_WINDOW_FLITS * divider * URA_NUM_LANES / lanes;
+  warmup = GOODPUT_WARMUP_FLITS * divider * URA_NUM_LANES / lanes;
+  capacity = real'(payload) * real'(lanes) / real'(URA_NUM_LANES) / real'(divider);
+  goodput_feeding = 1;
+  fork
+    feed_packets(both, length);
+  join_none
+  repeat (warmup) @(posedge clk);
+  bytes_ab = sink_b.bytes;
+  bytes_ba = sink_a.bytes;
+  start = cycle;
+  repeat (window) @(posedge clk);
+  bytes_ab = sink_b.bytes - bytes_ab;
+  bytes_ba = sink_a.bytes - bytes_ba;
+  percent_ab = 100.0 * real'(bytes_ab) / (capacity * real'(cycle - start));
+  percent_ba = 100.0 * real'(bytes_ba) / (capacity * real'(cycle - start));
+  percent = (both && percent_ba < percent_ab) ? percent_ba : percent_ab;
+  goodput_feeding = 0;
+  drain(DRAIN_TIMEOUT);
+  line = $sformatf("goodput lanes=%0d rate=%s fec=%s dir=%s pkt=%0d: %0.1f%%", lanes,
+                   divider == 1 ? "2.048" : "0.512", fec == URA_FEC_SSC3 ? "on" : "off",
+                   both ? "both" : "one", length, percent);
+  if (length >= 1024) begin
+    $display("%s (target 95%%)%s", line, both ?
+             $sformatf(" [A->B %0.1f%%, B->A %0.1f%%]", percent_ab, percent_ba) : "");
+    if (percent < GOODPUT_TARGET_PERCENT) goodput_failures++;
+  end else begin
+    $display("%s (shorter packet, reported only)%s", line, both ?
+             $sformatf(" [A->B %0.1f%%, B->A %0.1f%%]", percent_ab, percent_ba) : "");
+  end
+endtask
+
+task automatic goodput_at(int lanes);
+  int lengths[4] = '{64, 256, 1024, 4096};
+  int dividers[2] = '{1, 4};
+  ura_fec_e modes[2] = '{URA_FEC_SSC3, URA_FEC_NONE};
+  goodput_failures = 0;
+  set_stream_backpressure(0, 0);
+  source_a.sparse = 0;
+  source_b.sparse = 0;
+  for (int m = 0; m < 2; m++) begin
+    if (m != 0) link_down_both();
+    link_up_lanes(lanes, modes[m]);
+    for (int r = 0; r < 2; r++) begin
+      for (int both = 0; both < 2; both++) begin
+        foreach (lengths[k]) measure_goodput(lanes, dividers[r], modes[m], 1'(both), lengths[k]);
+      end
+    end
+  end
+  set_rate(1);
+  traffic_summary();
+  if (goodput_failures != 0) begin
+    tb_fail($sformatf("%0d goodput figures for 1 KB and longer packets below 95%%",
+                      goodput_failures));
+  end
+endtask
+
+task automatic test_stream_goodput_16();
+  goodput_at(16);
+endtask
+
+task automatic test_stream_goodput_8();
+  goodput_at(8);
+endtask
+
+task automatic test_stream_goodput_4();
+  goodput_at(4);
+endtask
+
+// Latency -----------------------------------------------------------------------
+
+// One probe: the near port's valid cycle, the far port's valid cycle, and
+// the flit that carried the slot
+task automatic latency_probe(string kind, int dir, int chan, longint unsigned near_cycle,
+                             longint unsigned far_cycle, bit check_tx, ref int worst_tx,
+                             ref int worst_rx);
+  longint unsigned arrival;
+  int tx_cycles, rx_cycles;
+  if (model.slot_probe[dir][chan]) tb_fail($sformatf("latency probe saw no %s slot", kind));
+  if (near_cycle == 0 || far_cycle == 0) tb_fail($sformatf("latency probe missed %s", kind));
+  arrival = (dir == 0) ? channel_ab.arrival_of(model.slot_beat[dir][chan]) :
+      channel_ba.arrival_of(model.slot_beat[dir][chan]);
+  if (arrival == 0) tb_fail($sformatf("latency probe lost the arrival of the %s flit", kind));
+  tx_cycles = int'(model.slot_cycle[dir][chan] - near_cycle);
+  rx_cycles = int'(far_cycle - arrival);
+  $display("latency %s %s->%s slot at payload byte %0d: to PHY %0d cycles (target 6), PHY to valid %0d cycles (target 8)",
+           kind, side_name(dir), side_name(1 - dir), model.slot_offset[dir][chan], tx_cycles,
+           rx_cycles);
+  if (check_tx && tx_cycles > worst_tx) worst_tx = tx_cycles;
+  if (rx_cycles > worst_rx) worst_rx = rx_cycles;
+endtask
+
+task automatic arm_slot(int dir, int chan);
+  model.slot_probe[dir][chan] = 1;
+  if (dir == 0) channel_ab.record_arrival = 1;
+  else channel_ba.record_arrival = 1;
+endtask
+
+task automatic test_latency_all_kinds();
+  int worst_tx, worst_rx, worst_second_rx;
+  int second_slots;
+  worst_tx = 0;
+  worst_rx = 0;
+  worst_second_rx = 0;
+  second_slots = 0;
+  for (int probe = 0; probe < 8; probe++) begin
+    int side, peer;
+    side = probe % 2;
+    peer = 1 - side;
+    repeat ($urandom_range(100, 600)) @(posedge clk);
+    if (probe >= 4) begin
+      if (side == 0) wait (monitor_ab.period_beat == DEFAULT_MARKER_INTERVAL - 2 - probe / 2);
+      else wait (monitor_ba.period_beat == DEFAULT_MARKER_INTERVAL - 2 - probe / 2);
+    end
+
+    // AR then R
+    arm_slot(side, int'(URA_CHAN_AR));
+    arm_slot(peer, int'(URA_CHAN_R));
+    if (side == 0) begin
+      host_a.probe_cycle = 0;
+      host_a.probe_armed = 1;
+      memory_b.probe_cycle = 0;
+      memory_b.probe_armed = 1;
+      memory_b.r_probe_cycle = 0;
+      memory_b.r_probe_armed = 1;
+      host_a.r_probe_cycle = 0;
+      host_a.r_probe_armed = 1;
+    end else begin
+      host_b.probe_cycle = 0;
+      host_b.probe_armed = 1;
+      memory_a.probe_cycle = 0;
+      memory_a.probe_armed = 1;
+      memory_a.r_probe_cycle = 0;
+      memory_a.r_probe_armed = 1;
+      host_b.r_probe_cycle = 0;
+      host_b.r_probe_armed = 1;
+    end
+    queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
+    drain(DRAIN_TIMEOUT);
+    if (side == 0) begin
+      latency_probe("AR", 0, int'(URA_CHAN_AR), host_a.probe_cycle, memory_b.probe_cycle, 1,
+                    worst_tx, worst_rx);
+      latency_probe("R", 1, int'(URA_CHAN_R), memory_b.r_probe_cycle, host_a.r_probe_cycle, 1,
+                    worst_tx, worst_rx);
+      host_a.probe_armed = 0;
+      memory_b.probe_armed = 0;
+      memory_b.r_probe_armed = 0;
+      host_a.r_probe_armed = 0;
+    end else begin
+      latency_probe("AR", 1, int'(URA_CHAN_AR), host_b.probe_cycle, memory_a.probe_cycle, 1,
+                    worst_tx, worst_rx);
+      latency_probe("R", 0, int'(URA_CHAN_R), memory_a.r_probe_cycle, host_b.r_probe_cycle, 1,
+                    worst_tx, worst_rx);
+      host_b.probe_armed = 0;
+      memory_a.probe_armed = 0;
+      memory_a.r_probe_armed = 0;
+      host_b.r_probe_armed = 0;
+    end
+
+    // AW, then W alone once the AW is at the far memory, then B
+    repeat ($urandom_range(50, 200)) @(posedge clk);
+    arm_slot(side, int'(URA_CHAN_AW));
+    if (side == 0) begin
+      host_a.w_gap_percent = 100;
+      host_a.aw_probe_cycle = 0;
+      host_a.aw_probe_armed = 1;
+      memory_b.aw_probe_cycle = 0;
+      memory_b.aw_probe_armed = 1;
+    end else begin
+      host_b.w_gap_percent = 100;
+      host_b.aw_probe_cycle = 0;
+      host_b.aw_probe_armed = 1;
+      memory_a.aw_probe_cycle = 0;
+      memory_a.aw_probe_armed = 1;
+    end
+    queue_write(side, make_write(int'(BURST_INCR), 0, 4, -1, STROBES_FULL));
+    repeat (60) @(posedge clk);
+    arm_slot(side, int'(URA_CHAN_W));
+    arm_slot(peer, int'(URA_CHAN_B));
+    if (side == 0) begin
+      latency_probe("AW", 0, int'(URA_CHAN_AW), host_a.aw_probe_cycle, memory_b.aw_probe_cycle, 1,
+                    worst_tx, worst_rx);
+      host_a.w_probe_cycle = 0;
+      host_a.w_probe_armed = 1;
+      memory_b.w_probe_cycle = 0;
+      memory_b.w_probe_armed = 1;
+      memory_b.b_probe_cycle = 0;
+      memory_b.b_probe_armed = 1;
+      host_a.b_probe_cycle = 0;
+      host_a.b_probe_armed = 1;
+      host_a.w_gap_percent = 0;
+    end else begin
+      latency_probe("AW", 1, int'(URA_CHAN_AW), host_b.aw_probe_cycle, memory_a.aw_probe_cycle, 1,
+                    worst_tx, worst_rx);
+      host_b.w_probe_cycle = 0;
+      host_b.w_probe_armed = 1;
+      memory_a.w_probe_cycle = 0;
+      memory_a.w_probe_armed = 1;
+      memory_a.b_probe_cycle = 0;
+      memory_a.b_probe_armed = 1;
+      host_b.b_probe_cycle = 0;
+      host_b.b_probe_armed = 1;
+      host_b.w_gap_percent = 0;
+    end
+    drain(DRAIN_TIMEOUT);
+    if (side == 0) begin
+      latency_probe("W", 0, int'(URA_CHAN_W), host_a.w_probe_cycle, memory_b.w_probe_cycle, 1,
+                    worst_tx, worst_rx);
+      latency_probe("B", 1, int'(URA_CHAN_B), memory_b.b_probe_cycle, host_a.b_probe_cycle, 1,
+                    worst_tx, worst_rx);
+      host_a.aw_probe_armed = 0;
+      memory_b.aw_probe_armed = 0;
+      host_a.w_probe_armed = 0;
+      memory_b.w_probe_armed = 0;
+      memory_b.b_probe_armed = 0;
+      host_a.b_probe_armed = 0;
+    end else begin
+      latency_probe("W", 1, int'(URA_CHAN_W), host_b.w_probe_cycle, memory_a.w_probe_cycle, 1,
+                    worst_tx, worst_rx);
+      latency_probe("B", 0, int'(URA_CHAN_B), memory_a.b_probe_cycle, host_b.b_probe_cycle, 1,
+                    worst_tx, worst_rx);
+      host_b.aw_probe_armed = 0;
+      memory_a.aw_probe_armed = 0;
+      host_b.w_probe_armed = 0;
+      memory_a.w_probe_armed = 0;
+      memory_a.b_probe_armed = 0;
+      host_b.b_probe_armed = 0;
+    end
+
+    // Stream packet and message
+    repeat ($urandom_range(50, 200)) @(posedge clk);
+    arm_slot(side, int'(URA_CHAN_STRM));
+    if (side == 0) begin
+      source_a.probe_cycle = 0;
+      source_a.probe_armed = 1;
+      sink_b.probe_cycle = 0;
+      sink_b.probe_armed = 1;
+      source_a.queue_packet(40);
+    end else begin
+      source_b.probe_cycle = 0;
+      source_b.probe_armed = 1;
+      sink_a.probe_cycle = 0;
+      sink_a.probe_armed = 1;
+      source_b.queue_packet(40);
+    end
+    drain(DRAIN_TIMEOUT);
+    if (side == 0) begin
+      latency_probe("stream", 0, int'(URA_CHAN_STRM), source_a.probe_cycle, sink_b.probe_cycle, 1,
+                    worst_tx, worst_rx);
+      source_a.probe_armed = 0;
+      sink_b.probe_armed = 0;
+    end else begin
+      latency_probe("stream", 1, int'(URA_CHAN_STRM), source_b.probe_cycle, sink_a.probe_cycle, 1,
+                    worst_tx, worst_rx);
+      source_b.probe_armed = 0;
+      sink_a.probe_armed = 0;
+    end
+    repeat ($urandom_range(50, 200)) @(posedge clk);
+    arm_slot(side, int'(URA_CHAN_MSG));
+    if (side == 0) begin
+      messages_a.probe_cycle = 0;
+      messages_a.probe_armed = 1;
+      messages_b.out_probe_cycle = 0;
+      messages_b.out_probe_armed = 1;
+    end else begin
+      messages_b.probe_cycle = 0;
+      messages_b.probe_armed = 1;
+      messages_a.out_probe_cycle = 0;
+      messages_a.out_probe_armed = 1;
+    end
+    queue_messages(side, 1);
+    drain(DRAIN_TIMEOUT);
+    if (side == 0) begin
+      latency_probe("message", 0, int'(URA_CHAN_MSG), messages_a.probe_cycle,
+                    messages_b.out_probe_cycle, 1, worst_tx, worst_rx);
+      messages_a.probe_armed = 0;
+      messages_b.out_probe_armed = 0;
+    end else begin
+      latency_probe("message", 1, int'(URA_CHAN_MSG), messages_b.probe_cycle,
+                    messages_a.out_probe_cycle, 1, worst_tx, worst_rx);
+      messages_b.probe_armed = 0;
+      messages_a.out_probe_armed = 0;
+    end
+  end
+
+  // Second slot of a flit: an AR and a message offered together, with a flit
+  // slot every other cycle so that both fit one flit
+  set_rate(2);
+  for (int probe = 0; probe < 6; probe++) begin
+    int side;
+    int dummy_tx, rx_ar, rx_msg;
+    side = probe % 2;
+    repeat ($urandom_range(100, 300)) @(posedge clk);
+    arm_slot(side, int'(URA_CHAN_AR));
+    arm_slot(side, int'(URA_CHAN_MSG));
+    if (side == 0) begin
+      host_a.probe_cycle = 0;
+      host_a.probe_armed = 1;
+      memory_b.probe_cycle = 0;
+      memory_b.probe_armed = 1;
+      messages_a.probe_cycle = 0;
+      messages_a.probe_armed = 1;
+      messages_b.out_probe_cycle = 0;
+      messages_b.out_probe_armed = 1;
+    end else begin
+      host_b.probe_cycle = 0;
+      host_b.probe_armed = 1;
+      memory_a.probe_cycle = 0;
+      memory_a.probe_armed = 1;
+      messages_b.probe_cycle = 0;
+      messages_b.probe_armed = 1;
+      messages_a.out_probe_cycle = 0;
+      messages_a.out_probe_armed = 1;
+    end
+    @(negedge clk);
+    queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
+    queue_messages(side, 1);
+    drain(DRAIN_TIMEOUT);
+    dummy_tx = 0;
+    rx_ar = 0;
+    rx_msg = 0;
+    if (side == 0) begin
+      latency_probe("AR (rate 1.024)", 0, int'(URA_CHAN_AR), host_a.probe_cycle,
+                    memory_b.probe_cycle, 0, dummy_tx, rx_ar);
+      latency_probe("message (rate 1.024)", 0, int'(URA_CHAN_MSG), messages_a.probe_cycle,
+                    messages_b.out_probe_cycle, 0, dummy_tx, rx_msg);
+      host_a.probe_armed = 0;
+      memory_b.probe_armed = 0;
+      messages_a.probe_armed = 0;
+      messages_b.out_probe_armed = 0;
+    end else begin
+      latency_probe("AR (rate 1.024)", 1, int'(URA_CHAN_AR), host_b.probe_cycle,
+                    memory_a.probe_cycle, 0, dummy_tx, rx_ar);
+      latency_probe("message (rate 1.024)", 1, int'(URA_CHAN_MSG), messages_b.probe_cycle,
+                    messages_a.out_probe_cycle, 0, dummy_tx, rx_msg);
+      host_b.probe_armed = 0;
+      memory_a.probe_armed = 0;
+      messages_b.probe_armed = 0;
+      messages_a.out_probe_armed = 0;
+    end
+    if (model.slot_beat[side][URA_CHAN_AR] == model.slot_beat[side][URA_CHAN_MSG]) begin
+      second_slots++;
+      if (rx_ar > worst_second_rx) worst_second_rx = rx_ar;
+      if (rx_msg > worst_second_rx) worst_second_rx = rx_msg;
+    end
+    if (rx_ar > worst_rx) worst_rx = rx_ar;
+    if (rx_msg > worst_rx) worst_rx = rx_msg;
+  end
+  set_rate(1);
+  $display("latency worst: to PHY %0d cycles (target 6), PHY to valid %0d cycles (target 8), second slots %0d with worst %0d",
+           worst_tx, worst_rx, second_slots, worst_second_rx);
+  if (second_slots == 0) tb_fail("no AR and message pair shared a flit");
+  if (worst_tx > 6) tb_fail($sformatf("transmit latency %0d cycles, target 6", worst_tx));
+  if (worst_rx > 8) tb_fail($sformatf("receive latency %0d cycles, target 8", worst_rx));
+endtask
+
+// Test selection for this group
+function automatic bit traffic_has(string name);
+  return name inside {"writes_random", "writes_narrow_strobes", "reads_writes_both_ways",
+                      "stream_random", "messages", "all_traffic",
+                      "reset_each_side_all_traffic", "down_all_ports", "write_orphan_down",
+                      "stream_goodput_16", "stream_goodput_8", "stream_goodput_4",
+                      "latency_all_kinds"};
+endfunction
+
+function automatic void traffic_setup(string name);
+  if (name inside {"stream_goodput_16", "stream_goodput_8", "stream_goodput_4"}) begin
+    watchdog_limit = 20_000_000;
+    custom_link_up = 1;
+  end else begin
+    watchdog_limit = 6_000_000;
+  end
+endfunction
+
+`URA_TEST(writes_random)
+`URA_TEST(writes_narrow_strobes)
+`URA_TEST(reads_writes_both_ways)
+`URA_TEST(stream_random)
+`URA_TEST(messages)
+`URA_TEST(all_traffic)
+`URA_TEST(reset_each_side_all_traffic)
+`URA_TEST(down_all_ports)
+`URA_TEST(write_orphan_down)
+`URA_TEST(stream_goodput_16)
+`URA_TEST(stream_goodput_8)
+`URA_TEST(stream_goodput_4)
+`URA_TEST(latency_all_kinds)
