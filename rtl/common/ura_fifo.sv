@@ -17,7 +17,7 @@ module ura_fifo #(
 
   localparam int unsigned PTR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [DEPTH-1:0][WIDTH-1:0] mem_q;
   logic [PTR_BITS-1:0] wr_ptr_q;
   logic [PTR_BITS-1:0] rd_ptr_q;
   logic [$clog2(DEPTH+1)-1:0] count_q;
@@ -58,10 +58,14 @@ module ura_fifo #(
     end
   end
 
-  // Storage holds data only, so it needs no reset
-  always_ff @(posedge clk) begin
-    if (push) begin
-      mem_q[wr_ptr_q] <= in_data;
+  // Storage holds data only, so it needs no reset. Each entry is its own
+  // register, so synthesis builds flops and never infers a memory that the
+  // flow would refuse past its size limit.
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push && (wr_ptr_q == PTR_BITS'(entry))) begin
+        mem_q[entry] <= in_data;
+      end
     end
   end
 
