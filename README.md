@@ -38,33 +38,39 @@ go-back-N replay. It runs on one 64 MHz clock and targets IHP SG13G2.
 
 ## Status
 
-Two adapters carry AXI4 reads in both directions through a channel model
-with per-lane skew and lane rates from 0.256 to 2.048 Gb/s, and a reference
+Two adapters carry AXI4 reads and writes, AXI4-Stream packets and messages in
+both directions through a channel model with per-lane skew, lane rates from
+0.256 to 2.048 Gb/s, bit errors, stuck, dead and reversed lanes. A reference
 model written from the specification checks every transaction and every flit
 byte on the lanes. What works today:
 
-- all seven units at their final boundaries, with the final top-level ports;
-- AXI4 subordinate and manager read and write paths with bursts, IDs, 32
-  transactions outstanding each way and SLVERR completion at link DOWN (writes
-  are tested in the ports unit testbench only);
-- the APB register file, parser table, counters, interrupt and the C header
+- all seven units at their final boundaries, with the final top-level ports,
+  and every front end connected;
+- AXI4 subordinate and manager with every burst type, narrow transfers and
+  strobes, 32 reads and 32 writes outstanding, and SLVERR completion at link
+  DOWN;
+- AXI4-Stream input (tkeep compaction, chunking, timestamp) and output
+  (repacking, truncation at DOWN), and the 64-bit message FIFO both ways;
+- the APB register file with counters, drop counters, per-physical-lane
+  correction counts, interrupts and the parser table, and the C header
   `sw/ura_regs.h`;
 - the VC scheduler with weighted round robin, absolute credit accounting and
   receive queues in SRAM macros behind the RAM wrapper;
 - the microcoded formatter with one-word default programs for every record
-  kind in both FEC modes, and a second, bit-dense format set (unit level);
-- the table-driven parser with a payload FIFO, framer and eight extractors;
+  kind in both FEC modes, a three-payload packing window, and a second,
+  bit-dense format set that runs the whole top-level regression in its own
+  build;
+- the table-driven parser with a shifting payload FIFO, framer and eight
+  extractors;
 - CRC-32, FEC encoding and the composite-field FEC decoder that corrects one
   symbol per way;
 - go-back-N retry with piggybacked ACKs, NAKs, ACK timeouts and a replay
   buffer in SRAM macros;
-- training, deskew of up to 3 cycles, CONFIG exchange, markers at fixed beat
-  positions and striping at 16 lanes; lane health, recovery, spare repair and
-  degrade to 8 and 4 lanes, tested in the lanes unit testbench only;
-- AXI4-Stream input and output front ends (compaction, chunking, repacking),
-  tested in their own testbench and not yet connected to the top level.
+- training with bring-up through single bit errors, deskew of up to 3 cycles,
+  CONFIG exchange, markers at fixed beat positions, lane reversal, spare
+  repair, degrade to 8 and 4 lanes under traffic, recovery, and a link-down
+  notice to the peer.
 
-The message front end is connected to the top-level ports but not yet tested.
 The block is not yet complete: see Known issues.
 
 ## Using it
@@ -72,11 +78,11 @@ The block is not yet complete: see Known issues.
 | command | what it does |
 | --- | --- |
 | `make test` | unit testbenches, field checks and the top-level regression |
-| `make test TEST=read_single SEED=1` | one top-level test |
+| `make test TEST=read_single SEED=1` | one top-level test (`FORMAT=dense` for the dense format set) |
 | `make unit UNIT=itg` | one unit testbench |
 | `make lint` | Verilator `-Wall` and slang on the behavioural and the SRAM-macro build |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make synth` | Yosys synthesis and pre-placement timing on IHP SG13G2 through OpenROAD-flow-scripts (not run in CI, about 20 minutes) |
+| `make synth` | Yosys synthesis and pre-placement timing on IHP SG13G2 through OpenROAD-flow-scripts, of the whole design or of one unit (`make -C syn synth TOP=ura_prs`); not run in CI |
 | `make model` | the Murphi protocol models (needs `rumur`; not run in CI) |
 | `make mutants` | the mutation runs of the units listed in `dv/mutants/ci_units.txt` |
 
@@ -99,48 +105,57 @@ the packages and runs lint, elab and test.
 | --- | --- | --- | --- |
 | idle-link latency, AR valid to PHY, FEC on, 16 lanes | at most 6 cycles | 5 cycles (6 when a marker beat is due) | `make test TEST=latency SEED=1` |
 | idle-link latency, PHY to ARVALID | at most 8 cycles | 7 cycles | `make test TEST=latency SEED=1` |
-| damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 100.00% of 1,106 (seed 1), 99.91% of 1,107 (seed 2), none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
-| stream goodput, 1 KB packets | at least 95% | not measured at the top level (stream ports not connected) | none yet |
-| setup slack at 64 MHz, slow corner, before placement | no negative slack | +1.38 ns after fanout buffering (-36 ns as synthesized, from unbuffered fanout in the parser) | `make synth` |
-| cells, whole design | none given | 468,771 cells, 8.31 mm2 including 33 SRAM macros | `make synth` |
+| idle-link latency, every record kind, first and second slot of a flit | at most 6 and 8 cycles | LATENCY_ALL | `make test TEST=latency_all_kinds SEED=1` |
+| damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | BER_FIGURE | `make test TEST=ber_1e5 SEED=1` |
+| stream goodput, 1 KB and 4 KB packets, 16 lanes, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways | at least 95% of payload capacity | GOODPUT16 | `make test TEST=stream_goodput_16 SEED=1` |
+| the same at 8 lanes | at least 95% | GOODPUT8 | `make test TEST=stream_goodput_8 SEED=1` |
+| the same at 4 lanes | at least 95% | GOODPUT4 | `make test TEST=stream_goodput_4 SEED=1` |
+| stream goodput, 64 and 256-byte packets (reported only) | none | about 83% and 93 to 94% | `make test TEST=stream_goodput_8 SEED=1` |
+| setup slack at 64 MHz, slow corner, before placement, parser alone | no negative slack | -7.61 ns as synthesized, +2.14 ns after fanout buffering (101,411 cells) | `make -C syn synth TOP=ura_prs` |
+| setup slack, whole design | no negative slack | not measured on this commit (see Known issues); +1.38 ns after buffering on an earlier commit | `make synth` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 259 k states, no error | `make model` |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 27 killed by their unit testbenches, 2 proved equivalent with eqy (`dv/mutants/eqy.py`), 1 waived with its reason (`dv/mutants/waived.txt`) | `make mutants` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | MUTANTS | `make mutants` |
+| CI run (lint, elab, test, mutants) on an 8-core machine | about 10 minutes | CI_TIME | `.ci/run` |
 
-The synthesis figures come from a commit before the last formatter, parser
-and lanes changes. Placement, routing, the fast-corner hold check after
-placement and the gate-level simulation (`make pnr`) have not been run.
+Placement, routing, the fast-corner hold check after placement and the
+gate-level simulation (`make pnr`) have not been run.
 
 ## Known issues
 
 Features not built yet:
 
-- The AXI4-Stream front ends are built and tested in their own testbench but
-  not connected to the top-level ports (`s_axis_tready` and `m_axis_tvalid`
-  are held low), so no stream goodput has been measured.
-- No top-level test carries AXI writes, messages or stream traffic yet.
-- No top-level test fails a lane, repairs onto a spare or degrades the width;
-  these are tested in the lanes unit testbench only.
-- The dense format set runs in the formatter unit testbench only.
-- Messages and stream data dropped at link DOWN are not counted in a register.
-- `LANE_CORR` counts logical lanes at 16 lanes, not physical lanes after
-  repair or reversal.
 - Coverage, formal proofs and `make pnr` are not set up.
+- The bound assertion checkers run in the unit testbenches only, not in the
+  top-level testbench.
 
 Known weaknesses:
 
-- With a credit block due every 16 flits (the reset value of
-  `CREDIT_INTERVAL`), back-to-back full stream chunks wait one cycle when a
-  block is reserved, and that flit carries only the block. The formatter
-  unit testbench measures 0.943 to 0.945 records per cycle in that case, which
-  would put stream goodput below 95%.
-- Stream packets of 256 bytes reach about 94% of slot capacity (the target
+- The whole design was not synthesized on this commit. A run before the last
+  change stopped in Yosys because the stream segment FIFO (8 entries of 585
+  bits) was inferred as a memory over the flow's 4,096-bit limit. The FIFO
+  now keeps each entry in its own register, and a synthesis of it alone
+  infers no memory, but `make synth` has not been run again, so the
+  whole-design slack and the depth of the `phy_tx_ready` path are not
+  measured.
+- The parser misses 64 MHz before repair buffering (-7.61 ns, from the slot
+  position decode); it meets it after buffering. Keeping the slot position
+  and the framing fields of the table in local flops is the planned fix.
+- A NULL flit with a credit block sent just before the lanes unit leaves
+  ACTIVE is dropped with the lanes flit registers, while the retry unit
+  counts it as sent, so the credit-block rule can be broken once after a
+  recovery (`degrade_16_to_8`, seed 1, dense build).
+- After a link DOWN with every port busy, stream sink A sees one byte of a
+  truncated packet differ from the model (`down_all_ports`, seed 1); not yet
+  settled whether the design or the model is wrong.
+- The dense format set reaches its short AR and AW forms through a
+  compare-branch, so an AR can take 9 cycles to the PHY in the dense build.
+  The 6-cycle budget is met by the default set.
+- If three or more lanes in use stick at zero while fewer than three good
+  lanes carry markers, the receiver takes it as the peer going DOWN.
+- A payload crafted to look like link-down notice words in the first marker
+  period of RECOVERY could take the link DOWN.
+- Stream packets of 256 bytes reach about 94% of payload capacity (the target
   applies from 1 KB).
-- A bit error in the first marker after CONFIG takes the link DOWN, and
-  firmware must bring it up again.
-- When a receiver drops below 4 good lanes, its peer reaches DOWN only through
-  its training timeout.
-- The path from `phy_tx_ready` through lanes, retry and the formatter's packing
-  window is combinational and is the worst path after buffering, so the PHY
-  must drive `phy_tx_ready` from a register.
 
-Failing tests: none (`dv/tests/known_issues.list` is empty).
+Failing tests are listed with their reasons in `dv/tests/known_issues.list`
+and reported as KNOWN by `make test`.
