@@ -57,7 +57,7 @@ $(BUILD)/tb_dense/Vtb_top: $(TB_DEPS)
 # One test: make test TEST=name SEED=n [FORMAT=dense]. Without TEST, the whole regression.
 test:
 ifeq ($(TEST),)
-	$(MAKE) -j2 regress JOBS=4
+	$(MAKE) -j3 regress JOBS=4
 else
 	$(MAKE) test-one
 endif

@@ -105,17 +105,17 @@ the packages and runs lint, elab and test.
 | --- | --- | --- | --- |
 | idle-link latency, AR valid to PHY, FEC on, 16 lanes | at most 6 cycles | 5 cycles (6 when a marker beat is due) | `make test TEST=latency SEED=1` |
 | idle-link latency, PHY to ARVALID | at most 8 cycles | 7 cycles | `make test TEST=latency SEED=1` |
-| idle-link latency, every record kind, first and second slot of a flit | at most 6 and 8 cycles | LATENCY_ALL | `make test TEST=latency_all_kinds SEED=1` |
-| damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | BER_FIGURE | `make test TEST=ber_1e5 SEED=1` |
-| stream goodput, 1 KB and 4 KB packets, 16 lanes, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways | at least 95% of payload capacity | GOODPUT16 | `make test TEST=stream_goodput_16 SEED=1` |
-| the same at 8 lanes | at least 95% | GOODPUT8 | `make test TEST=stream_goodput_8 SEED=1` |
-| the same at 4 lanes | at least 95% | GOODPUT4 | `make test TEST=stream_goodput_4 SEED=1` |
-| stream goodput, 64 and 256-byte packets (reported only) | none | about 83% and 93 to 94% | `make test TEST=stream_goodput_8 SEED=1` |
+| idle-link latency, every record kind, first and second slot of a flit | at most 6 and 8 cycles | AR, AW, R, B and message 5 cycles to the PHY and 7 from it; W 7 to the PHY; stream 13 to 14 to the PHY and 10 from it (targets missed for W and stream); the second slot of a flit was not measured | `make test TEST=latency_all_kinds SEED=1` |
+| damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 99.82% of 1,109 (seed 1), 99.91% of 1,105 (seed 2), none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
+| stream goodput, 1 KB and 4 KB packets, 16 lanes, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways | at least 95% of payload capacity | 95.8% to 97.7% over every configuration | `make test TEST=stream_goodput_16 SEED=1` |
+| the same at 8 lanes | at least 95% | 95.8% to 97.7% over every configuration (lowest: both ways, 0.512 Gb/s, FEC on, 1 KB) | `make test TEST=stream_goodput_8 SEED=1` |
+| the same at 4 lanes | at least 95% | 95.8% to 97.7% over every configuration | `make test TEST=stream_goodput_4 SEED=1` |
+| stream goodput, 64 and 256-byte packets (reported only) | none | about 83% and 93 to 94% | `make test TEST=stream_goodput_16 SEED=1` |
 | setup slack at 64 MHz, slow corner, before placement, parser alone | no negative slack | -7.61 ns as synthesized, +2.14 ns after fanout buffering (101,411 cells) | `make -C syn synth TOP=ura_prs` |
 | setup slack, whole design | no negative slack | not measured on this commit (see Known issues); +1.38 ns after buffering on an earlier commit | `make synth` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 259 k states, no error | `make model` |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | MUTANTS | `make mutants` |
-| CI run (lint, elab, test, mutants) on an 8-core machine | about 10 minutes | CI_TIME | `.ci/run` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 27 rows after three left the table with their lines (M09, M19, M20): 24 killed by their unit testbenches, 2 proved equivalent with eqy (`dv/mutants/eqy.py`), 1 waived with its reason (`dv/mutants/waived.txt`) | `make mutants` |
+| CI run (lint, elab, test, mutants) on an 8-core machine | about 10 minutes | not yet measured on an idle machine; a clean run beside other jobs took about 20 minutes to the end of the tests | `.ci/run` |
 
 Placement, routing, the fast-corner hold check after placement and the
 gate-level simulation (`make pnr`) have not been run.
@@ -130,6 +130,13 @@ Features not built yet:
 
 Known weaknesses:
 
+- Idle-link latency misses the 6-cycle budget for W (7 cycles to the PHY)
+  and for stream chunks (13 to 14 cycles to the PHY and 10 from it), and the
+  second slot of a flit was not measured (`latency_all_kinds`).
+- After a link DOWN with every port busy, and after a reset of one adapter
+  in mid-traffic, a stream sink sees a zero byte where the model expects
+  data (`down_all_ports`, `reset_each_side_all_traffic`); not yet settled
+  whether the design or the model is wrong.
 - The whole design was not synthesized on this commit. A run before the last
   change stopped in Yosys because the stream segment FIFO (8 entries of 585
   bits) was inferred as a memory over the flow's 4,096-bit limit. The FIFO
@@ -144,9 +151,6 @@ Known weaknesses:
   ACTIVE is dropped with the lanes flit registers, while the retry unit
   counts it as sent, so the credit-block rule can be broken once after a
   recovery (`degrade_16_to_8`, seed 1, dense build).
-- After a link DOWN with every port busy, stream sink A sees one byte of a
-  truncated packet differ from the model (`down_all_ports`, seed 1); not yet
-  settled whether the design or the model is wrong.
 - The dense format set reaches its short AR and AW forms through a
   compare-branch, so an AR can take 9 cycles to the PHY in the dense build.
   The 6-cycle budget is met by the default set.
