@@ -18,22 +18,23 @@ Pipeline
 
 When ``vc_fmt_valid_t1`` and ``fmt_vc_ready_t1`` are both high, the record and
 the first word of its program are registered at the end of t1. The entry point
-depends on the channel, ``lan_all_fec_mode`` and, for a stream record, the
-chunk kind decoded from the control bits in lane 7. Every entry word is kept in
-a 128-entry constant table indexed by ``{lan_all_fec_mode, vc_fmt_chan_t1,
-chunk kind}``, so a new record does not go through the ROM read at all. The
+depends on the channel, ``lan_all_fec_mode`` and the record kind decoded from
+the record (see Entry points). Every entry word is kept in a 128-entry constant
+table indexed by ``{lan_all_fec_mode, vc_fmt_chan_t1, record kind}``, so a new
+record does not go through the ROM read at all. The
 record count of the word and the slot and bulk lengths that depend on it are
 worked out in the same cycle and registered with the word. For a new record the
 count is cut by every entry word in parallel, each word fixed in logic, and the
-chunk kind only selects among the results. In t2 the word executes and the slot
+record kind only selects among the results. In t2 the word executes and the slot
 is merged into the window, which is registered at the end of t2. The front
 flit is offered on ``fmt_rty_valid_t3`` in the next cycle.
 
-The chunk decode shares t1 with the scheduler's grant, so it is kept to
+The kind decode shares t1 with the scheduler's grant, so it is kept to
 compares of record bits with constants: a zero test on the 6-bit count and
-split fields, sop and eop, and the upper four count bits against 13. The
-longest path of the unit in generic synthesis did not grow with it (see
-Verification).
+split fields, sop and eop, the upper four count bits against 13, and zero tests
+on the 16 strobe bits of a W record and on the 32 upper address and 8 qos and
+region bits of an address record. They all run beside each other, and the
+channel picks among the results.
 
 The next slot's first word is fetched while the last word of the current one
 executes, so one-word programs give one slot a cycle. A word that is not the
@@ -44,9 +45,11 @@ A compare-branch resolves late in t2, after the 512-bit rotator. When it is
 taken, the word's bulk move, slot header, slot length and end flag are annulled
 and the target word is read from the ROM in the following cycle, which is the
 one bubble. A record accepted in the same cycle as the taken branch waits in a
-hold register, and dispatch stays stopped until it has been issued. A partial
-W record therefore costs three dispatch cycles in all: the branch word, the
-bubble and the target word.
+hold register, and dispatch stays stopped until it has been issued. A program
+that branches at its entry word therefore costs three dispatch cycles, the
+branch word, the bubble and the target word, and its slot reaches the PHY two
+cycles later than that of a one-word program. This is why every program of both
+sets picks its slot form through the record kind instead of a branch.
 
 Microcode word
 --------------
@@ -176,8 +179,8 @@ The count is the ``count_width``-bit record field at ``count_bit``, saturated at
 ROM check bound a slot whose length comes from the record, because a record
 field of six bits could otherwise ask for 63 bytes. The count branch tests the
 field before saturation and shares ``target`` with the compare-branch. It lets
-a word branch while its field op is busy with an insert, as the dense W word
-below does, and it resolves early in t2 because the count is registered.
+a word branch while its field op is busy with an insert, and it resolves early
+in t2 because the count is registered.
 
 Entry points
 ------------
@@ -186,6 +189,42 @@ The lower half of the ROM holds the programs for FEC on (52-byte payload) and
 the upper half those for FEC off (58 bytes). A program and its branch targets
 stay in one half. The addresses below are those of the FEC-on half, and the
 FEC-off entry is 0x80 higher.
+
+The record kind is decoded from the bits of the channel's own record, as below,
+so the image bits above a record never steer its program. Channels not listed
+always have kind 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - channel
+     - kind
+     - record bits
+   * - STRM
+     - 0 middle
+     - no sop, no eop, count 0
+   * - STRM
+     - 1 first
+     - sop, split 0, no eop, count 0
+   * - STRM
+     - 2, 4 last
+     - eop without sop, 4 for a count of 52 to 55
+   * - STRM
+     - 3, 5 full control
+     - any other control bits, 5 for a count of 52 to 55
+   * - W
+     - 6 strobed
+     - any of bits 144:129 (``strb_n``) set
+   * - AR, AW
+     - 7 upper
+     - any of bits 63:32 (upper address) or 100:93 (qos and region) set
+   * - MSG
+     - 7 upper
+     - any of bits 63:32 (data) set
+   * - AR, AW, W, MSG
+     - 0
+     - otherwise
 
 .. list-table::
    :header-rows: 1
@@ -197,23 +236,23 @@ FEC-off entry is 0x80 higher.
      - slot
    * - AR, AW
      - 0x00, 0x01
-     - 0x40, 0x48
+     - 0x40, 0x48, or 0x00, 0x01 for the upper kind
      - type 1 or 2, or 12 or 13 in the dense set
    * - W
-     - 0x02
-     - 0x50
-     - type 3, or branch to 0x10 (type 4)
+     - 0x02, or 0x10 for the strobed kind
+     - 0x50, or 0x10
+     - type 3, or type 4 for the strobed kind
    * - R
      - 0x03
      - 0x03
      - type 5
    * - B
      - 0x04
-     - 0x58
+     - 0x04
      - type 6
    * - MSG
      - 0x06
-     - 0x60
+     - 0x60, or 0x61 for the upper kind
      - type 10
    * - stream middle chunk
      - 0x20
@@ -235,6 +274,9 @@ FEC-off entry is 0x80 higher.
 A count of 52 to 55 picks a different program only with FEC off, because with
 FEC on a last or full-control chunk never holds more than 49 bytes. The FEC-on
 words at 0x24 and 0x25 are unused.
+
+Every program of both sets is one word, so every record reaches the front flit
+in t3 and the PHY five cycles after its protocol handshake on an idle link.
 
 Stream chunk programs
 ---------------------
@@ -339,14 +381,13 @@ stream.
 Example program
 ---------------
 
-A W record enters at 0x02. The word opens an 18-byte type 3 slot, moves record
-bytes 0 to 16 to slot bytes 1 to 17, and compares the 16 inverted strobes at
-record bit 129 with zero. With all strobes set the compare falls through, and
-because record byte 16 then holds only the ``last`` bit, the bulk move has also
-written ``last`` to slot bit 136. With any strobe clear the branch is taken to
-0x10, which opens a 19-byte type 4 slot, inserts record bits 128 to 144
-(``{strb_n, last}``) at slot bit 4 and moves the 16 data bytes to slot bytes 3
-to 18.
+A W record with all strobes set enters at 0x02. The word opens an 18-byte
+type 3 slot and moves record bytes 0 to 16 to slot bytes 1 to 17. Because
+record byte 16 then holds only the ``last`` bit, the bulk move also writes
+``last`` to slot bit 136. A W record with any strobe clear is of the strobed
+kind and enters at 0x10 instead, which opens a 19-byte type 4 slot, inserts
+record bits 128 to 144 (``{strb_n, last}``) at slot bit 4 and moves the 16 data
+bytes to slot bytes 3 to 18. Both take one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -355,8 +396,7 @@ to 18.
    * - address
      - word
    * - 0x02
-     - end_prog, slot_start, slot_type 3, len_base 18, bulk 17 bytes from 0 to
-       1, compare-branch on record bits 129 to 144, not equal to 0, target 0x10
+     - end_prog, slot_start, slot_type 3, len_base 18, bulk 17 bytes from 0 to 1
    * - 0x10
      - end_prog, slot_start, slot_type 4, len_base 19, bulk 16 bytes from 0 to
        3, insert record bits 128 to 144 at slot bit 4
@@ -364,7 +404,7 @@ to 18.
 Dense format set
 ----------------
 
-The dense set keeps the default R, partial W and stream programs and changes
+The dense set keeps the default R, B, partial W and stream programs and changes
 the slots below. Slot bit ranges are given as in the interface specification,
 and bits not listed are zero.
 
@@ -389,23 +429,14 @@ and bits not listed are zero.
      - 3
      - 17
      - 4 last (lane 2 bit 0), 8 to 135 data (lanes 0 and 1)
-   * - B
-     - 6
-     - 2
-     - as in the default set
    * - MSG
      - 10
      - 5 or 9
      - 4 to 6 length extension (0 or 4), then 4 or 8 data bytes from bit 8
        (lane 0). The short form is sent when data bits 63:32 are zero
 
-The AR and AW programs add qos and region to the upper address bits in the
-accumulator, which is zero only when all three are zero, so one compare picks
-the form. The W word is the 17-byte slot itself and leaves for the partial W
-program through a count branch on the inverted strobes, because its field op
-inserts ``last``. The B program builds its field in the accumulator. It is two
-cycles slower than the default word and is kept so that mask and insert from
-the accumulator run in a real program.
+The short and long forms are picked by the record kind, so each is one word.
+The W word is the 17-byte slot itself, with its field op inserting ``last``.
 
 .. list-table::
    :header-rows: 1
@@ -414,31 +445,14 @@ the accumulator run in a real program.
    * - address
      - word
    * - 0x40
-     - extract record bits 32 to 63 (AW program at 0x48 to 0x4C, with types 13
-       and 2)
-   * - 0x41
-     - add record bits 93 to 100 (qos and region)
-   * - 0x42
-     - compare-branch on accumulator bits 32:0, not equal to 0, target 0x44
-   * - 0x43
      - end_prog, slot_start, slot_type 12, len_base 9, bulk 4 bytes from 0 to 5,
-       insert record bits 64 to 92 at slot bit 4
-   * - 0x44
-     - the default AR word
+       insert record bits 64 to 92 at slot bit 4 (the AW word at 0x48 has type
+       13)
    * - 0x50
      - end_prog, slot_start, slot_type 3, len_base 17, bulk 16 bytes from 0 to
-       1, insert record bit 128 at slot bit 4, count branch on record bits 129 to
-       144, target 0x10
-   * - 0x58
-     - extract record bits 0 to 63
-   * - 0x59
-     - mask with the immediate 0x3FF
-   * - 0x5A
-     - end_prog, slot_start, slot_type 6, len_base 2, insert accumulator bits
-       9:0 at slot bit 4
+       1, insert record bit 128 at slot bit 4
    * - 0x60
-     - end_prog, slot_start, slot_type 10, len_base 5, bulk 4 bytes from 0 to 1,
-       compare-branch on record bits 32 to 63, not equal to 0, target 0x61
+     - end_prog, slot_start, slot_type 10, len_base 5, bulk 4 bytes from 0 to 1
    * - 0x61
      - end_prog, slot_start, slot_type 10, len_base 9, bulk 8 bytes from 0 to 1,
        insert the immediate 4 (3 bits) at slot bit 4

@@ -98,7 +98,7 @@ module ura_fmt
     assign entry_bounds[entry] = BOUNDS[ENTRY[entry].pc];
   end
 
-  assign entry_chunk = fmt_chunk(vc_fmt_rec_t1);
+  assign entry_chunk = fmt_chunk(vc_fmt_chan_t1, vc_fmt_rec_t1);
   assign entry_index = {lan_all_fec_mode, vc_fmt_chan_t1, entry_chunk};
   assign entry_fetch = ENTRY[entry_index];
   assign entry_bound = entry_bounds[entry_index];

@@ -91,20 +91,32 @@ package ura_fmt_rom_pkg;
   // Lane 7 bits 8:0 of every first chunk, sop alone above an empty byte 56
   localparam int unsigned FMT_STRM_FIRST_CTRL = 'h100;
 
-  // Chunk kinds, decoded from the control bits at fetch. The tail kinds are
-  // last and full-control chunks with a count of 52 to 55, which need the
-  // field op for the bytes past the bulk move when FEC is off.
+  // Record kinds, decoded at fetch from the record bits that the channel
+  // defines. The tail kinds are last and full-control chunks with a count of
+  // 52 to 55, which need the field op for the bytes past the bulk move when FEC
+  // is off. The strobed kind is a W record with a strobe clear, and the upper
+  // kind an address record whose upper address, qos or region is set, or a
+  // message with data bits 63:32 set.
   typedef enum logic [2:0] {
     FMT_CHUNK_MIDDLE    = 3'd0,
     FMT_CHUNK_FIRST     = 3'd1,
     FMT_CHUNK_LAST      = 3'd2,
     FMT_CHUNK_FULL      = 3'd3,
     FMT_CHUNK_LAST_TAIL = 3'd4,
-    FMT_CHUNK_FULL_TAIL = 3'd5
+    FMT_CHUNK_FULL_TAIL = 3'd5,
+    FMT_CHUNK_STROBED   = 3'd6,
+    FMT_CHUNK_UPPER     = 3'd7
   } fmt_chunk_e;
 
   localparam int unsigned FMT_CHUNK_BITS = $bits(fmt_chunk_e);
-  localparam int unsigned FMT_CHUNK_KINDS = 6;
+  localparam int unsigned FMT_CHUNK_KINDS = 8;
+
+  // Record bits behind the two extra kinds
+  localparam int unsigned FMT_W_STRB_BIT = URA_AXI_DATA_BITS + 1;
+  localparam int unsigned FMT_ADDR_UPPER_BIT = 32;
+  localparam int unsigned FMT_ADDR_UPPER_BITS = URA_AXI_ADDR_BITS - FMT_ADDR_UPPER_BIT;
+  localparam int unsigned FMT_QOS_REGION_BITS = 8;
+  localparam int unsigned FMT_QOS_REGION_BIT = URA_ADDR_REC_BITS - FMT_QOS_REGION_BITS;
 
   // Program addresses inside a half
   localparam fmt_pc_t FMT_PROG_W_PART = 8'h10;
@@ -117,8 +129,8 @@ package ura_fmt_rom_pkg;
   localparam fmt_pc_t FMT_PROG_DENSE_AR = 8'h40;
   localparam fmt_pc_t FMT_PROG_DENSE_AW = 8'h48;
   localparam fmt_pc_t FMT_PROG_DENSE_W = 8'h50;
-  localparam fmt_pc_t FMT_PROG_DENSE_B = 8'h58;
   localparam fmt_pc_t FMT_PROG_DENSE_MSG = 8'h60;
+  localparam fmt_pc_t FMT_PROG_DENSE_MSG_LONG = 8'h61;
 
   // Slot codes of the dense set
   localparam logic [3:0] FMT_SLOT_AR_SHORT = 4'd12;
@@ -190,16 +202,6 @@ package ura_fmt_rom_pkg;
     return word;
   endfunction
 
-  function automatic fmt_word_t fmt_with_branch(fmt_word_t base, fmt_src_e src,
-                                                int unsigned src_bit, int unsigned width,
-                                                fmt_cond_e cond, int unsigned imm, fmt_pc_t target);
-    fmt_word_t word;
-    word = fmt_with_op(base, FMT_OP_BRANCH, src, src_bit, width, imm);
-    word.cond = cond;
-    word.target = target;
-    return word;
-  endfunction
-
   function automatic fmt_word_t fmt_with_count(fmt_word_t base, int unsigned count_bit,
                                                int unsigned count_width, int unsigned count_max,
                                                logic add_len, logic add_bulk);
@@ -213,44 +215,17 @@ package ura_fmt_rom_pkg;
     return word;
   endfunction
 
-  function automatic fmt_word_t fmt_with_count_branch(fmt_word_t base, int unsigned count_bit,
-                                                      int unsigned count_width, fmt_pc_t target);
-    fmt_word_t word;
-    word = fmt_with_count(base, count_bit, count_width, 0, 1'b0, 1'b0);
-    word.count_branch = 1'b1;
-    word.target = target;
-    return word;
-  endfunction
-
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic fmt_word_t fmt_continue(fmt_word_t base);
-    fmt_word_t word;
-    word = base;
-    word.end_prog = 1'b0;
-    return word;
-  endfunction
-
   // Default AXI and message programs, identical in both halves
-  function automatic fmt_word_t fmt_axi_word(fmt_pc_t offset, fmt_pc_t base);
+  function automatic fmt_word_t fmt_axi_word(fmt_pc_t offset);
     fmt_word_t word;
     case (offset)
       fmt_pc_t'(URA_CHAN_AR):
       word = fmt_with_insert(fmt_word_slot(URA_SLOT_AR, 14, 8, 1), 64, 72, 37);
       fmt_pc_t'(URA_CHAN_AW):
       word = fmt_with_insert(fmt_word_slot(URA_SLOT_AW, 14, 8, 1), 64, 72, 37);
-      fmt_pc_t'(URA_CHAN_W):
-      word = fmt_with_branch(
-          fmt_word_slot(
-              URA_SLOT_W_FULL, 18, 17, 1
-          ),
-          FMT_SRC_REC,
-          129,
-          16,
-          FMT_COND_NE,
-          0,
-          base + FMT_PROG_W_PART
-      );
+      fmt_pc_t'(URA_CHAN_W): word = fmt_word_slot(URA_SLOT_W_FULL, 18, 17, 1);
       fmt_pc_t'(URA_CHAN_R):
       word = fmt_with_insert(fmt_word_slot(URA_SLOT_R, 18, 16, 2), 128, 4, 11);
       fmt_pc_t'(URA_CHAN_B): word = fmt_with_insert(fmt_word_slot(URA_SLOT_B, 2, 0, 0), 0, 4, 10);
@@ -263,7 +238,7 @@ package ura_fmt_rom_pkg;
   endfunction
 
   // Stream chunks with FEC on, one word for every kind
-  function automatic fmt_word_t fmt_strm_fec_word(fmt_pc_t offset, fmt_pc_t base);
+  function automatic fmt_word_t fmt_strm_fec_word(fmt_pc_t offset);
     int unsigned payload;
     fmt_word_t   word;
     payload = URA_PAYLOAD_FEC_BYTES;
@@ -294,14 +269,14 @@ package ura_fmt_rom_pkg;
           1'b1,
           1'b1
       );
-      default: word = fmt_axi_word(offset, base);
+      default: word = fmt_axi_word(offset);
     endcase
     return word;
   endfunction
 
   // Stream chunks with FEC off. The field op inserts the chunk bytes that the
   // bulk mover cannot reach, so the control bits go in with the slot header.
-  function automatic fmt_word_t fmt_strm_nofec_word(fmt_pc_t offset, fmt_pc_t base);
+  function automatic fmt_word_t fmt_strm_nofec_word(fmt_pc_t offset);
     int unsigned payload;
     int unsigned tail;
     fmt_word_t   word;
@@ -384,73 +359,31 @@ package ura_fmt_rom_pkg;
           8 * (4 + tail),
           8 * (payload - 4 - tail)
       );
-      default: word = fmt_axi_word(offset, base);
+      default: word = fmt_axi_word(offset);
     endcase
     return word;
   endfunction
 
-  // Dense set: short AR and AW slots, a 17-byte W slot, B built in the
-  // accumulator and a message slot whose length bits come from an immediate
-  function automatic fmt_word_t fmt_dense_word(fmt_pc_t offset, fmt_pc_t base, ura_fec_e fec_mode);
+  // Dense set: short AR and AW slots, a 17-byte W slot and a message slot
+  // whose length bits come from an immediate. Address records and messages of
+  // the upper kind take the long forms, B records the default word.
+  function automatic fmt_word_t fmt_dense_word(fmt_pc_t offset, ura_fec_e fec_mode);
     fmt_word_t word;
-    logic [3:0] short_type;
-    logic [3:0] long_type;
-    fmt_pc_t entry;
-    short_type = (offset < FMT_PROG_DENSE_AW) ? FMT_SLOT_AR_SHORT : FMT_SLOT_AW_SHORT;
-    long_type = (offset < FMT_PROG_DENSE_AW) ? 4'(URA_SLOT_AR) : 4'(URA_SLOT_AW);
-    entry = (offset < FMT_PROG_DENSE_AW) ? FMT_PROG_DENSE_AR : FMT_PROG_DENSE_AW;
     case (offset)
-
-      // Short form when address bits 63:32, qos and region are all zero
-      FMT_PROG_DENSE_AR, FMT_PROG_DENSE_AW:
-      word = fmt_continue(fmt_with_op(fmt_word_idle(), FMT_OP_EXTRACT, FMT_SRC_REC, 32, 32, 0));
-      FMT_PROG_DENSE_AR + 1, FMT_PROG_DENSE_AW + 1:
-      word = fmt_continue(fmt_with_op(fmt_word_idle(), FMT_OP_ADD, FMT_SRC_REC, 64 + 29, 8, 0));
-      FMT_PROG_DENSE_AR + 2, FMT_PROG_DENSE_AW + 2:
-      word = fmt_continue(fmt_with_branch(fmt_word_idle(), FMT_SRC_ACC, 0, 33, FMT_COND_NE, 0,
-                                          base + entry + 8'd4));
-      FMT_PROG_DENSE_AR + 3, FMT_PROG_DENSE_AW + 3:
-      word = fmt_with_insert(fmt_word_slot(short_type, 9, 4, 5), 64, 4, 29);
-      FMT_PROG_DENSE_AR + 4, FMT_PROG_DENSE_AW + 4:
-      word = fmt_with_insert(fmt_word_slot(long_type, 14, 8, 1), 64, 72, 37);
+      FMT_PROG_DENSE_AR: word = fmt_with_insert(fmt_word_slot(FMT_SLOT_AR_SHORT, 9, 4, 5), 64, 4, 29);
+      FMT_PROG_DENSE_AW: word = fmt_with_insert(fmt_word_slot(FMT_SLOT_AW_SHORT, 9, 4, 5), 64, 4, 29);
 
       // W with all strobes, last beside the type nibble
-      FMT_PROG_DENSE_W:
-      word = fmt_with_count_branch(
-          fmt_with_insert(
-              fmt_word_slot(URA_SLOT_W_FULL, 17, 16, 1), 128, 4, 1
-          ),
-          129,
-          16,
-          base + FMT_PROG_W_PART
-      );
-
-      FMT_PROG_DENSE_B:
-      word = fmt_continue(fmt_with_op(fmt_word_idle(), FMT_OP_EXTRACT, FMT_SRC_REC, 0, 64, 0));
-      FMT_PROG_DENSE_B + 1:
-      word = fmt_continue(fmt_with_op(fmt_word_idle(), FMT_OP_MASK, FMT_SRC_IMM, 0, 16, 'h3FF));
-      FMT_PROG_DENSE_B + 2:
-      word = fmt_with_value_insert(fmt_word_slot(URA_SLOT_B, 2, 0, 0), FMT_SRC_ACC, 4, 10, 0);
+      FMT_PROG_DENSE_W: word = fmt_with_insert(fmt_word_slot(URA_SLOT_W_FULL, 17, 16, 1), 128, 4, 1);
 
       // Message with 4 or 8 data bytes, the length extension at bits 6:4
-      FMT_PROG_DENSE_MSG:
-      word = fmt_with_branch(
-          fmt_word_slot(
-              URA_SLOT_MSG, 5, 4, 1
-          ),
-          FMT_SRC_REC,
-          32,
-          32,
-          FMT_COND_NE,
-          0,
-          base + FMT_PROG_DENSE_MSG + 1
-      );
-      FMT_PROG_DENSE_MSG + 1:
+      FMT_PROG_DENSE_MSG: word = fmt_word_slot(URA_SLOT_MSG, 5, 4, 1);
+      FMT_PROG_DENSE_MSG_LONG:
       word = fmt_with_value_insert(fmt_word_slot(URA_SLOT_MSG, 9, 8, 1), FMT_SRC_IMM, 4, 3, 4);
 
       default:
-      word = (fec_mode == URA_FEC_SSC3) ? fmt_strm_fec_word(offset, base) :
-          fmt_strm_nofec_word(offset, base);
+      word = (fec_mode == URA_FEC_SSC3) ? fmt_strm_fec_word(offset) :
+          fmt_strm_nofec_word(offset);
     endcase
     return word;
   endfunction
@@ -462,32 +395,49 @@ package ura_fmt_rom_pkg;
     base     = {pc[FMT_PC_BITS-1], {(FMT_PC_BITS - 1) {1'b0}}};
     offset   = pc - base;
     fec_mode = pc[FMT_PC_BITS-1] ? URA_FEC_NONE : URA_FEC_SSC3;
-    if (set == FMT_SET_DENSE) return fmt_dense_word(offset, base, fec_mode);
-    if (fec_mode == URA_FEC_SSC3) return fmt_strm_fec_word(offset, base);
-    return fmt_strm_nofec_word(offset, base);
+    if (set == FMT_SET_DENSE) return fmt_dense_word(offset, fec_mode);
+    if (fec_mode == URA_FEC_SSC3) return fmt_strm_fec_word(offset);
+    return fmt_strm_nofec_word(offset);
   endfunction
 
-  // Chunk kind from the control bits in lane 7
-  // verilator lint_off UNUSEDSIGNAL  // only the control bits of the record are read
-  function automatic fmt_chunk_e fmt_chunk(ura_rec_image_t rec);
+  // Record kind from the bits of the channel's own record, so that bits above
+  // the record never steer a program
+  // verilator lint_off UNUSEDSIGNAL  // only the control and kind bits of the record are read
+  function automatic fmt_chunk_e fmt_chunk(ura_chan_e chan, ura_rec_image_t rec);
     logic       sop;
     logic       eop;
     logic [5:0] count;
     logic [5:0] split;
     logic       tail;
-    sop   = rec[FMT_STRM_SOP_BIT];
-    eop   = rec[FMT_STRM_EOP_BIT];
-    count = rec[FMT_STRM_COUNT_BIT+:6];
-    split = rec[FMT_STRM_SPLIT_BIT+:6];
-    tail  = (count[5:2] == 4'(FMT_STRM_TAIL_BYTE / 4));
-    if (eop && !sop) return tail ? FMT_CHUNK_LAST_TAIL : FMT_CHUNK_LAST;
-    if (!sop && !eop && count == '0) return FMT_CHUNK_MIDDLE;
-    if (sop && !eop && count == '0 && split == '0) return FMT_CHUNK_FIRST;
-    return tail ? FMT_CHUNK_FULL_TAIL : FMT_CHUNK_FULL;
+    logic       strobed;
+    logic       upper;
+    logic       qos_region;
+    fmt_chunk_e kind;
+    sop        = rec[FMT_STRM_SOP_BIT];
+    eop        = rec[FMT_STRM_EOP_BIT];
+    count      = rec[FMT_STRM_COUNT_BIT+:6];
+    split      = rec[FMT_STRM_SPLIT_BIT+:6];
+    tail       = (count[5:2] == 4'(FMT_STRM_TAIL_BYTE / 4));
+    strobed    = (rec[FMT_W_STRB_BIT+:URA_AXI_STRB_BITS] != '0);
+    upper      = (rec[FMT_ADDR_UPPER_BIT+:FMT_ADDR_UPPER_BITS] != '0);
+    qos_region = (rec[FMT_QOS_REGION_BIT+:FMT_QOS_REGION_BITS] != '0);
+    case (chan)
+      URA_CHAN_W: kind = strobed ? FMT_CHUNK_STROBED : FMT_CHUNK_MIDDLE;
+      URA_CHAN_AR, URA_CHAN_AW: kind = (upper || qos_region) ? FMT_CHUNK_UPPER : FMT_CHUNK_MIDDLE;
+      URA_CHAN_MSG: kind = upper ? FMT_CHUNK_UPPER : FMT_CHUNK_MIDDLE;
+      URA_CHAN_STRM: begin
+        if (eop && !sop) kind = tail ? FMT_CHUNK_LAST_TAIL : FMT_CHUNK_LAST;
+        else if (!sop && !eop && count == '0) kind = FMT_CHUNK_MIDDLE;
+        else if (sop && !eop && count == '0 && split == '0) kind = FMT_CHUNK_FIRST;
+        else kind = tail ? FMT_CHUNK_FULL_TAIL : FMT_CHUNK_FULL;
+      end
+      default: kind = FMT_CHUNK_MIDDLE;
+    endcase
+    return kind;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Entry point by channel, chunk kind and FEC mode. The tail kinds share the
+  // Entry point by channel, record kind and FEC mode. The tail kinds share the
   // plain programs with FEC on, where their counts cannot occur.
   function automatic fmt_pc_t fmt_entry(fmt_set_e set, ura_chan_e chan, ura_fec_e fec_mode,
                                         fmt_chunk_e chunk);
@@ -505,14 +455,17 @@ package ura_fmt_rom_pkg;
         default: return base + FMT_PROG_STRM_MIDDLE;
       endcase
     end
+    if (chan == URA_CHAN_W && chunk == FMT_CHUNK_STROBED) return base + FMT_PROG_W_PART;
     if (set == FMT_SET_DENSE) begin
       case (chan)
-        URA_CHAN_AR:  return base + FMT_PROG_DENSE_AR;
-        URA_CHAN_AW:  return base + FMT_PROG_DENSE_AW;
-        URA_CHAN_W:   return base + FMT_PROG_DENSE_W;
-        URA_CHAN_B:   return base + FMT_PROG_DENSE_B;
-        URA_CHAN_MSG: return base + FMT_PROG_DENSE_MSG;
-        default:      return base + fmt_pc_t'(chan);
+        URA_CHAN_AR:
+        return base + ((chunk == FMT_CHUNK_MIDDLE) ? FMT_PROG_DENSE_AR : fmt_pc_t'(URA_CHAN_AR));
+        URA_CHAN_AW:
+        return base + ((chunk == FMT_CHUNK_MIDDLE) ? FMT_PROG_DENSE_AW : fmt_pc_t'(URA_CHAN_AW));
+        URA_CHAN_W: return base + FMT_PROG_DENSE_W;
+        URA_CHAN_MSG:
+        return base + ((chunk == FMT_CHUNK_MIDDLE) ? FMT_PROG_DENSE_MSG : FMT_PROG_DENSE_MSG_LONG);
+        default: return base + fmt_pc_t'(chan);
       endcase
     end
     return base + fmt_pc_t'(chan);

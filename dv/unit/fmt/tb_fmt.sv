@@ -944,30 +944,10 @@ module tb_fmt;
     for (int unsigned i = 0; i < (length - 9 * msgs) / 2; i++) directed_kinds.push_back(KIND_B);
   endfunction
 
-  // Programs of one word reach the front flit two cycles after the handshake
-  function automatic bit one_word(kind_e kind);
-    if (is_strm(kind)) return 1'b1;
-    if (dense) return kind inside {KIND_W_FULL, KIND_R};
-    return kind inside {KIND_AR, KIND_AW, KIND_W_FULL, KIND_R, KIND_B, KIND_MSG};
-  endfunction
-
-  // Cycles a program takes beyond one word, from the program listings: a
-  // word each, and a taken branch costs its word and one bubble
-  function automatic int unsigned program_extra(kind_e kind, int unsigned length);
-    if (is_strm(kind) || kind == KIND_R) return 0;
-    if (kind == KIND_W_PART) return 2;
-    if (!dense) return 0;
-    case (kind)
-      KIND_AR, KIND_AW: return (length == 9) ? 3 : 4;
-      KIND_B: return 2;
-      KIND_MSG: return (length == 5) ? 0 : 2;
-      default: return 0;
-    endcase
-  endfunction
-
+  // Every program is one word, so its slot reaches the front flit two cycles
+  // after the handshake
   task automatic latency_case(kind_e kind);
     int unsigned wait_count;
-    int unsigned extra;
     take_mode = TAKE_NEVER;
     directed_kinds.push_back(kind);
     @(posedge clk);
@@ -975,16 +955,14 @@ module tb_fmt;
     @(posedge clk);
     check(!fmt_rty_valid_t3, "front valid one cycle after dispatch");
     @(posedge clk);
-    extra = program_extra(kind, expected_lens[$]);
     wait_count = 0;
     while (!fmt_rty_valid_t3 && wait_count < 8) begin
       @(posedge clk);
       wait_count++;
     end
-    check(fmt_rty_valid_t3 && wait_count == extra, $sformatf(
-          "set %0d kind %0d slot of %0d bytes valid %0d cycles after t3, expected %0d", dense,
-          kind, expected_lens[$], wait_count, extra));
-    if (one_word(kind)) check(extra == 0, "one-word program listed with extra cycles");
+    check(fmt_rty_valid_t3 && wait_count == 0, $sformatf(
+          "set %0d kind %0d slot of %0d bytes valid %0d cycles after t3, expected 0", dense, kind,
+          expected_lens[$], wait_count));
     take_mode = TAKE_ALWAYS;
     wait_cycles(3);
     check(expected_kinds.size() == 0, "latency slot not handed over");
@@ -997,10 +975,7 @@ module tb_fmt;
     int unsigned ready_low;
     take_mode = TAKE_ALWAYS;
     credit_model = 1'b0;
-    stim_kind_mask = 0;
-    for (int kind = 0; kind < KIND_COUNT; kind++) begin
-      if (one_word(kind_e'(kind))) stim_kind_mask |= 1 << kind;
-    end
+    stim_kind_mask = ALL_KINDS;
     stim_valid_pct = 100;
     stim_random = 1'b1;
     wait_cycles(6);
