@@ -404,7 +404,8 @@ bytes to slot bytes 3 to 18. Both take one cycle.
 Dense format set
 ----------------
 
-The dense set keeps the default R, B, partial W and stream programs and changes
+The dense set keeps the default R, B, partial W and stream programs, sends
+address records of the upper kind with the default AR and AW words, and changes
 the slots below. Slot bit ranges are given as in the interface specification,
 and bits not listed are zero.
 
@@ -626,7 +627,8 @@ the record (for a stream chunk, the bytes the slot carries). Like the stream
 front end, the testbench leaves chunk byte 56 of a first chunk at zero.
 
 Directed cases cover the latency of every kind, checked to the cycle against
-the program listings above (one cycle a word, two more for a taken branch),
+the program listings above (one cycle a word, as no default or dense program
+branches),
 300 cycles of one-word records and one flit a cycle, the longest slot of each chunk kind and a partial W slot
 at every payload offset, slots running into a credit flit, link down and reset
 in mid-traffic with a record in the first cycle after each. The execute stage

@@ -217,6 +217,7 @@ module tb_fmtprs;
   int slot_offset[$];
   bit offset_reached[2][2][4][64];
   int boundary_inserts;
+  bit kind_seen[2][2][URA_NUM_CHAN][KIND_COUNT];
 
   function automatic void fail(input string why);
     failures++;
@@ -255,8 +256,21 @@ module tb_fmtprs;
   function automatic void record_accepted(ura_chan_e chan, ura_rec_image_t rec);
     slot_image_t slot, layout;
     parse_result_t result;
-    slot = run_program(set, fec, chan, rec, 1);
+    fmt_fetch_t picked;
+    int entry, words;
+    bit single;
+    slot = run_program(set, fec, chan, rec, 1, entry, words);
     layout = encode_layout(set, fec, chan, rec);
+    kind_seen[set][fec][chan][record_kind(chan, rec)] = 1'b1;
+
+    // Entry word picked in t1 against the model's entry and word count
+    picked = dense ? u_fmt_dense.entry_fetch : u_fmt_default.entry_fetch;
+    single = picked.word.end_prog && picked.word.op != FMT_OP_BRANCH && !picked.word.count_branch;
+    if (int'(picked.pc) != entry || single != (words == 1) || words != 1) begin
+      fail($sformatf("channel %0d kind %0d: entry %02x of %0d words, formatter picked %02x%s", chan,
+                     record_kind(chan, rec), entry, words, picked.pc,
+                     single ? " (one word)" : " (more words)"));
+    end
     if (slot.length < 0 || slot.length != layout.length || slot.bits != layout.bits) begin
       fail($sformatf("model fault: channel %0d program gives %0d bytes %s, layout %0d bytes %s",
                      chan, slot.length, hex_bytes(slot.bits, 58), layout.length,
@@ -983,9 +997,27 @@ module tb_fmtprs;
         $display("set %0d %s: %0d", s, cov_name(k), op_seen[s][k]);
       end
     end
-    for (int k = 0; k < int'(COV_KINDS); k++) begin
-      if (op_seen[SET_DENSE][k] == 0 && k != int'(COV_COUNT_SATURATED)) begin
-        fail($sformatf("dense set never ran %s", cov_name(k)));
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < int'(COV_COUNT_SATURATED); k++) begin
+        if (op_used(s, cov_e'(k)) && op_seen[s][k] == 0) begin
+          fail($sformatf("set %0d never ran %s", s, cov_name(k)));
+        end
+        if (!op_used(s, cov_e'(k)) && op_seen[s][k] != 0) begin
+          fail($sformatf("set %0d ran %s, which none of its programs uses", s, cov_name(k)));
+        end
+      end
+    end
+
+    // Every record kind of every channel in each set and FEC mode
+    for (int s = 0; s < 2; s++) begin
+      for (int f = 0; f < 2; f++) begin
+        for (int c = 0; c < URA_NUM_CHAN; c++) begin
+          for (int k = 0; k < int'(KIND_COUNT); k++) begin
+            if (kind_defined(ura_fec_e'(f), ura_chan_e'(c), kind_e'(k)) && !kind_seen[s][f][c][k]) begin
+              fail($sformatf("set %0d fec %0d channel %0d: no record of kind %0d", s, f, c, k));
+            end
+          end
+        end
       end
     end
     if (op_seen[SET_DEFAULT][COV_COUNT_SATURATED] == 0 && op_seen[SET_DENSE][COV_COUNT_SATURATED] == 0) begin

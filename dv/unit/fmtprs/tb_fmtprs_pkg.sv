@@ -186,11 +186,7 @@ package tb_fmtprs_pkg;
                                    OP_INSERT, SRC_RECORD, 64, 37, 72);
       word[base+'h01] = with_field(with_bulk(start_word(16'(URA_SLOT_AW), 14), 8, 0, 1),
                                    OP_INSERT, SRC_RECORD, 64, 37, 72);
-      w = with_field(with_bulk(start_word(16'(URA_SLOT_W_FULL), 18), 17, 0, 1), OP_BRANCH,
-                     SRC_RECORD, 129, 16, 0);
-      w.cond_ne = 1;
-      w.target = base + 'h10;
-      word[base+'h02] = w;
+      word[base+'h02] = with_bulk(start_word(16'(URA_SLOT_W_FULL), 18), 17, 0, 1);
       word[base+'h10] = with_field(with_bulk(start_word(16'(URA_SLOT_W_PART), 19), 16, 0, 3),
                                    OP_INSERT, SRC_RECORD, 128, 17, 4);
       word[base+'h03] = with_field(with_bulk(start_word(16'(URA_SLOT_R), 18), 16, 0, 2),
@@ -199,45 +195,18 @@ package tb_fmtprs_pkg;
       word[base+'h06] = with_bulk(start_word(16'(URA_SLOT_MSG), 9), 8, 0, 1);
       if (set != SET_DENSE) return;
 
-      // Dense address programs: short form unless the upper address, qos and region add up
+      // Dense short address slots, the long ones being the default words
       for (int kind = 0; kind < 2; kind++) begin
-        int at;
-        at = base + 'h40 + 8 * kind;
-        w = blank_word();
-        word[at] = with_field(w, OP_EXTRACT, SRC_RECORD, 32, 32, 0);
-        word[at+1] = with_field(w, OP_ADD, SRC_RECORD, 93, 8, 0);
-        w = with_field(blank_word(), OP_BRANCH, SRC_ACC, 0, 33, 0);
-        w.cond_ne = 1;
-        w.target = at + 4;
-        word[at+2] = w;
-        word[at+3] = with_field(with_bulk(start_word(16'(12 + kind), 9), 4, 0, 5), OP_INSERT,
-                                SRC_RECORD, 64, 29, 4);
-        word[at+4] = word[base+kind];
+        word[base+'h40+8*kind] = with_field(with_bulk(start_word(16'(12 + kind), 9), 4, 0, 5),
+                                            OP_INSERT, SRC_RECORD, 64, 29, 4);
       end
 
-      // Dense W leaves for the partial program on any clear strobe
-      w = with_field(with_bulk(start_word(16'(URA_SLOT_W_FULL), 17), 16, 0, 1), OP_INSERT,
-                     SRC_RECORD, 128, 1, 4);
-      w.count_branch = 1;
-      w.count_bit = 129;
-      w.count_width = 16;
-      w.count_max = 0;
-      w.target = base + 'h10;
-      word[base+'h50] = w;
+      // Dense W with every strobe set
+      word[base+'h50] = with_field(with_bulk(start_word(16'(URA_SLOT_W_FULL), 17), 16, 0, 1),
+                                   OP_INSERT, SRC_RECORD, 128, 1, 4);
 
-      // Dense B builds its field in the accumulator
-      word[base+'h58] = with_field(blank_word(), OP_EXTRACT, SRC_RECORD, 0, 64, 0);
-      w = with_field(blank_word(), OP_MASK, SRC_IMM, 0, 64, 0);
-      w.imm = 16'h03FF;
-      word[base+'h59] = w;
-      word[base+'h5A] = with_field(start_word(16'(URA_SLOT_B), 2), OP_INSERT, SRC_ACC, 0, 10, 4);
-
-      // Dense message: short form unless data bits 63:32 are set
-      w = with_field(with_bulk(start_word(16'(URA_SLOT_MSG), 5), 4, 0, 1), OP_BRANCH, SRC_RECORD,
-                     32, 32, 0);
-      w.cond_ne = 1;
-      w.target = base + 'h61;
-      word[base+'h60] = w;
+      // Dense message, short and long
+      word[base+'h60] = with_bulk(start_word(16'(URA_SLOT_MSG), 5), 4, 0, 1);
       w = with_field(with_bulk(start_word(16'(URA_SLOT_MSG), 9), 8, 0, 1), OP_INSERT, SRC_IMM, 0,
                      3, 4);
       w.imm = 16'd4;
@@ -303,27 +272,108 @@ package tb_fmtprs_pkg;
     return CHUNK_JOIN;
   endfunction
 
-  function automatic int entry_point(int set, ura_fec_e fec, ura_chan_e chan, ura_rec_image_t rec);
-    int base, count;
-    bit dense;
-    base  = (fec == URA_FEC_SSC3) ? 0 : FEC_OFF_BASE;
-    dense = (set == SET_DENSE);
-    count = int'(rec[COUNT_BIT+:6]);
+  // Record kinds of the formatter notes, from the channel's own record fields
+  typedef enum int {
+    KIND_MIDDLE    = 0,
+    KIND_FIRST     = 1,
+    KIND_LAST      = 2,
+    KIND_FULL      = 3,
+    KIND_LAST_TAIL = 4,
+    KIND_FULL_TAIL = 5,
+    KIND_STROBED   = 6,
+    KIND_UPPER     = 7,
+    KIND_COUNT     = 8
+  } kind_e;
+
+  function automatic kind_e record_kind(ura_chan_e chan, ura_rec_image_t rec);
+    ura_addr_rec_t address;
+    ura_w_rec_t write;
+    ura_msg_rec_t message;
+    ura_strm_rec_t chunk;
+    bit tail;
+    address = URA_ADDR_REC_BITS'(rec);
+    write = URA_W_REC_BITS'(rec);
+    message = URA_MSG_REC_BITS'(rec);
+    chunk = URA_STRM_REC_BITS'(rec);
+    tail = (chunk.count >= 52 && chunk.count <= 55);
     case (chan)
-      URA_CHAN_AR: return base + (dense ? 'h40 : 'h00);
-      URA_CHAN_AW: return base + (dense ? 'h48 : 'h01);
-      URA_CHAN_W: return base + (dense ? 'h50 : 'h02);
-      URA_CHAN_R: return base + 'h03;
-      URA_CHAN_B: return base + (dense ? 'h58 : 'h04);
-      URA_CHAN_MSG: return base + (dense ? 'h60 : 'h06);
-      default: begin
+      URA_CHAN_AR, URA_CHAN_AW: begin
+        if (address.addr[63:32] != '0 || address.attr.qos != '0 || address.attr.region != '0) begin
+          return KIND_UPPER;
+        end
+        return KIND_MIDDLE;
+      end
+      URA_CHAN_W: return (write.strb_n != '0) ? KIND_STROBED : KIND_MIDDLE;
+      URA_CHAN_MSG: return (message.data[63:32] != '0) ? KIND_UPPER : KIND_MIDDLE;
+      URA_CHAN_STRM: begin
         case (chunk_kind(rec))
-          CHUNK_MID: return base + 'h20;
-          CHUNK_FIRST: return base + 'h21;
-          CHUNK_LAST: return base + ((fec == URA_FEC_NONE && count >= 52) ? 'h24 : 'h22);
-          default: return base + ((fec == URA_FEC_NONE && count >= 52) ? 'h25 : 'h23);
+          CHUNK_MID: return KIND_MIDDLE;
+          CHUNK_FIRST: return KIND_FIRST;
+          CHUNK_LAST: return tail ? KIND_LAST_TAIL : KIND_LAST;
+          default: return tail ? KIND_FULL_TAIL : KIND_FULL;
         endcase
       end
+      default: return KIND_MIDDLE;
+    endcase
+  endfunction
+
+  // Entry table of the formatter notes. The tail kinds have their own words
+  // only with FEC off.
+  function automatic int entry_point(int set, ura_fec_e fec, ura_chan_e chan, ura_rec_image_t rec);
+    int base;
+    bit dense, fec_off;
+    kind_e kind;
+    base = (fec == URA_FEC_SSC3) ? 0 : FEC_OFF_BASE;
+    dense = (set == SET_DENSE);
+    fec_off = (fec == URA_FEC_NONE);
+    kind = record_kind(chan, rec);
+    case (chan)
+      URA_CHAN_AR: return base + ((dense && kind != KIND_UPPER) ? 'h40 : 'h00);
+      URA_CHAN_AW: return base + ((dense && kind != KIND_UPPER) ? 'h48 : 'h01);
+      URA_CHAN_W: begin
+        if (kind == KIND_STROBED) return base + 'h10;
+        return base + (dense ? 'h50 : 'h02);
+      end
+      URA_CHAN_R: return base + 'h03;
+      URA_CHAN_B: return base + 'h04;
+      URA_CHAN_MSG: begin
+        if (!dense) return base + 'h06;
+        return base + ((kind == KIND_UPPER) ? 'h61 : 'h60);
+      end
+      default: begin
+        case (kind)
+          KIND_MIDDLE: return base + 'h20;
+          KIND_FIRST: return base + 'h21;
+          KIND_LAST: return base + 'h22;
+          KIND_LAST_TAIL: return base + (fec_off ? 'h24 : 'h22);
+          KIND_FULL_TAIL: return base + (fec_off ? 'h25 : 'h23);
+          default: return base + 'h23;
+        endcase
+      end
+    endcase
+  endfunction
+
+  // Kinds that legal records of a channel take. With FEC on no chunk reaches
+  // a count of 52.
+  function automatic bit kind_defined(ura_fec_e fec, ura_chan_e chan, kind_e kind);
+    case (chan)
+      URA_CHAN_AR, URA_CHAN_AW, URA_CHAN_MSG: return kind inside {KIND_MIDDLE, KIND_UPPER};
+      URA_CHAN_W: return kind inside {KIND_MIDDLE, KIND_STROBED};
+      URA_CHAN_STRM: begin
+        if (kind inside {KIND_LAST_TAIL, KIND_FULL_TAIL}) return fec == URA_FEC_NONE;
+        return kind <= KIND_FULL;
+      end
+      default: return kind == KIND_MIDDLE;
+    endcase
+  endfunction
+
+  // Word operations that the programs of each set use. The others are run
+  // only by the random words of the formatter unit testbench.
+  function automatic bit op_used(int set, cov_e op);
+    case (op)
+      COV_INSERT_RECORD, COV_BULK: return 1;
+      COV_INSERT_IMM: return set == SET_DENSE;
+      default: return 0;
     endcase
   endfunction
 
@@ -331,9 +381,11 @@ package tb_fmtprs_pkg;
     return (width >= 64) ? '1 : ((64'd1 << width) - 64'd1);
   endfunction
 
-  // Runs one record through a program and returns its slot, or a length of -1 on a model fault
+  // Runs one record through a program and returns its slot, or a length of -1 on a model
+  // fault. A taken branch word counts among the words as well as its target.
   function automatic slot_image_t run_program(int set, ura_fec_e fec, ura_chan_e chan,
-                                              ura_rec_image_t rec, bit count_ops);
+                                              ura_rec_image_t rec, bit count_ops, output int entry,
+                                              output int words);
     slot_image_t slot;
     uword_t w;
     logic [63:0] acc, operand, compare_value;
@@ -346,8 +398,11 @@ package tb_fmtprs_pkg;
     acc = '0;
     opened = 0;
     pc = entry_point(set, fec, chan, rec);
+    entry = pc;
+    words = 0;
     for (steps = 0; steps < MAX_STEPS; steps++) begin
       w = rom[set].word[pc];
+      words++;
       if (!w.used) return slot;
       raw_count = (w.count_width == 0) ? 0 : int'(rec[w.count_bit+:16] & 16'(width_mask(w.count_width)));
       count = (raw_count > w.count_max) ? w.count_max : raw_count;
