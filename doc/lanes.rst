@@ -53,15 +53,18 @@ In the last case the side stays in DOWN for one cycle and then starts TRAIN with
 TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when ``csr_all_cfg.train_timeout`` cycles pass without reaching ACTIVE (a value of 0 turns the timeout off).
 TRAIN and RECOVERY also go to DOWN when the receiver settles on fewer than 4 usable lanes.
 TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when the peer sends link-down notice words.
-ACTIVE goes to DOWN when three or more lanes of one marker beat carry no marker (a wrong tag, lane number or marker count), fewer than three carry a marker and fewer than three carry training words, or when three or more carry training words with the fresh-start bit.
-A group of failed lanes beside good markers is left to the lane health check, so the link degrades through RECOVERY instead.
+ACTIVE goes to DOWN when three or more lanes of one marker beat carry no marker (a wrong tag, lane number or marker count), no good lane carries a marker and fewer than three carry training words, or when three or more carry training words with the fresh-start bit.
+A peer that left ACTIVE sends no marker on any lane, and noise cannot forge one with the right lane number and count, so a single good marker is enough to show that the peer is still ACTIVE.
+A group of failed lanes beside it is left to the lane health check, whatever those lanes deliver (zero words included), so the link degrades through RECOVERY instead, or goes DOWN with a notice there when fewer than 4 lanes are left.
+For example, with 16 lanes stuck at zero and the two spares still good, the receiver marks the 16 lanes failed at the second marker beat, enters RECOVERY, settles on 2 lanes and goes DOWN with a notice.
+Only when every good lane fails within one marker period can the receiver not tell this from a peer that went DOWN, and it then goes DOWN at once, without a notice.
 That is how a side learns that its peer went DOWN or was reset, because the peer then sends zero words where markers should be, or is already training again after a quick link-down and link-up.
 The side then stays in DOWN until firmware brings it up, as after any other link loss.
 
 A side that leaves DOWN sets its fresh-start flag and latches ``csr_all_cfg.fec_mode`` into ``lan_all_fec_mode``.
 One cycle after CONFIG ends we pulse ``lan_rty_peer_valid`` with the peer E on ``lan_rty_peer_expected``, and, if either side set the fresh-start flag, ``lan_vc_peer_valid`` with the peer queue depths on ``lan_vc_peer_depth``.
 After a recovery only ``lan_rty_peer_valid`` pulses, and the retry unit replays from the peer E.
-Note that the flit register may take one flit from retry in the same cycle as the pulse, so the first flit after a recovery can come from the old send pointer and be dropped by the peer as a gap.
+The flit register takes one flit from retry in the same cycle as the pulse, and retry makes it a NULL or a NAK.
 
 The handshakes are safe because each side only moves on when the peer has shown it has moved as far.
 For example, side A leaves TRAIN when it sees B's locked bit, and from then on A sends deskew words.
@@ -74,7 +77,9 @@ Recovery
 RECOVERY keeps the sequence numbers, the replay buffer, the credit counts and every queue, so ``lan_all_down`` stays low and ``lan_all_active`` is low for the whole retrain.
 A side enters it for one of three reasons: a lane fails as described in Lane health, firmware writes ``link_up_req`` with the latched FEC mode while ACTIVE, or the peer sends training words without the fresh-start bit at one of our marker beats.
 Firmware can use the request to apply a new ``width_cap`` or ``spare_mask`` without going DOWN.
-On entry the transmitter sends training words in place of the next beat, whatever flit it was in the middle of, and the receiver clears its lane locks and deskew FIFOs.
+On entry the receiver clears its lane locks and deskew FIFOs at once, while the transmitter first finishes the flit in its flit register and the one in its hold register, with a marker beat between them if one falls due, and then sends training words.
+Retry counts every flit it has handed us as sent, its credit block included, so none of them may be dropped.
+The drain takes at most 8 flit beats and one marker beat.
 The peer sees the training words at its next marker beat, which is at most one marker period away, and follows us into RECOVERY.
 Both sides then lock, deskew and swap CONFIG records as in a fresh start, with the new lane maps.
 Because the receiver looks for training words only at marker beat positions, flit payload can never start a recovery.
@@ -105,6 +110,14 @@ With the 3-cycle channel and up to 3 cycles of skew of the unit testbench that i
 A peer that is still ACTIVE finds notice or zero words at its next marker beat and goes to DOWN there, within one marker period.
 
 A DOWN from ACTIVE, or on ``link_down_req``, ``prt_lan_fatal`` or a received notice, sends no notice.
+
+Flit payload can look like a notice, and we do not guard against it.
+A peer that is still ACTIVE sends flits to a side in RECOVERY until its first marker beat after our training words reach it, so for at most one marker period (``marker_interval`` + 1 of the peer's beats) plus the channel delay after we enter RECOVERY.
+The same holds in TRAIN when the peer was still ACTIVE as we left DOWN.
+Payload received in that time takes us DOWN exactly when it carries, on one receive lane, four training words in a row that lock it, and, overlapping in time on three receive lanes, four notice words in a row.
+Every one of those words must have its tag, the number of the lane it arrives on (k or 17-k), a good CRC-8 and a beat count one above the word before it on that lane, and a marker beat in between breaks every run.
+Only lanes in use carry flit words, and only flit words that the payload fills entirely can be forged, so the flits must come back to back with the forged words at the same positions.
+Each forged word fixes 21 or more bits, so random payload never does this, and only payload built for the purpose and timed to the first marker period of a recovery can.
 From ACTIVE the peer sees the markers stop.
 After a firmware request the side may be brought up again at once, and a notice would take down a peer that is about to meet the fresh-start flag in CONFIG.
 
@@ -341,9 +354,9 @@ Not built yet
 
 The following is not built yet.
 
-* Three or more lanes failing within one marker period look like a peer that went DOWN, so the link goes DOWN instead of recovering.
+* Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
-* In RECOVERY, until the peer follows, flit payload carrying notice words with consecutive beat counts on three lanes for four flits in a row would be taken for a notice, as payload can already fake a training lock there.
+* Flit payload that forges notice words can take a side in TRAIN or RECOVERY DOWN while its peer is still ACTIVE, within the bound given in Link-down notice.
 * The unit has not been through synthesis timing. The rank sums of ``ura_lan_map`` are the deepest new logic, and they are only loaded while a side trains.
 
 Verification
@@ -368,8 +381,9 @@ The testbench checks the following.
 * 50 bring-ups with random bit errors at 1e-5 on every lane of both directions, each reaching ACTIVE with all 18 lanes good and 16 lanes wide both ways.
 * Random ``phy_tx_ready`` at one beat in 2 to 5 cycles on average, besides the fixed lane-rate patterns, with every flit received in order exactly once.
 * At the end of each degrade run, the side that settles on 3 lanes sends the notice and its peer reaches DOWN within the bound of Link-down notice (or one marker period if still ACTIVE), with no training timeout on either side.
+* All lanes of one direction but one or two stuck at zero at once, which must go through RECOVERY and then DOWN with a notice, and all 18 stuck at zero, which goes DOWN at once like a peer that went DOWN.
 * After every bring-up and recovery, ``rx_word_lane`` against the lane-use mask and width that the receiver sent in CONFIG and the channel reversal.
 
-Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
-The testbench was last run on seeds 1 and 2, both passing, in about five seconds each.
+Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
+The testbench was last run on seeds 1 and 2, both passing.
 At the top level the unit carries every regression test at 16 lanes, but no top-level test fails a lane or changes the width yet.

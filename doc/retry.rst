@@ -51,14 +51,23 @@ flit, picked in this order:
      - a NAK is pending
      - seq = E, type NAK
    * - replay
-     - the RAM output holds a replay flit
+     - the RAM output holds a replay flit, no ``lan_rty_peer_valid``
      - seq and type as stored
    * - new DATA
-     - ``fmt_rty_valid_t3``, fewer than 63 unacknowledged, no replay running
+     - ``fmt_rty_valid_t3``, fewer than 63 unacknowledged, no replay running,
+       no ``lan_rty_peer_valid``
      - seq = N, DATA or DATA_CREDIT after ``fmt_rty_credit_t3``
    * - NULL
      - otherwise
      - seq = E, type NULL
+
+In the cycle of ``lan_rty_peer_valid`` (the first ACTIVE cycle after CONFIG)
+only a NAK or a NULL is sent, never a held replay flit. A flit held from a
+replay that ran during the recovery (the ACK timer keeps running) is stale,
+and the peer E restarts or ends that replay anyway. A block therefore always
+comes first after CONFIG. We count a block as sent when lanes takes it, which
+holds because lanes finishes every flit it has taken before it leaves ACTIVE
+for RECOVERY.
 
 Every flit gets ``ack = E mod 64`` after this multiplexer, and every NULL, NAK
 and DATA_CREDIT flit gets ``vc_rty_freed`` in payload bytes 0 to 6 at the same
@@ -178,9 +187,11 @@ Choices the specification leaves open
 * A NAK naming N ends a running replay.
 * The ACK timer does not expire in a cycle where O moves.
 * A pending NAK is withdrawn when flit E is accepted first.
-* A NAK received for a sequence number in the same cycle as a new DATA flit is
-  sent compares against N before that flit, so it does not replay the flit
-  going out in that cycle.
+* A NAK received in the cycle that sends new DATA flit N is checked against
+  ``[O, N]`` before that flit. If it names an E below N, the replay runs from
+  E up to and including N, since the peer is waiting for E and drops N as a
+  gap. Resending N costs one flit slot, while leaving it out would cost a
+  second NAK round trip, or an ACK timeout if no new data followed.
 
 Protocol models
 ---------------
@@ -327,5 +338,12 @@ flits coming back, a full window with the peer parser out of room, two-way
 traffic on slow lanes with FEC off, injected duplicates, lost and corrupted
 flits at every lane width, a lost flit recovered by the ACK timeout, a full
 window of duplicates, short timeouts against running replays, and recoveries
-in mid-traffic. ``dv/sva/ura_rty_checker.sv`` holds the window, pointer,
-accept, handshake, single-port and replay state assertions. Seeds 1 to 40 pass.
+in mid-traffic, recoveries that end with a replay flit held while the peer E
+equals N and a credit block lost in flight, and a NAK that arrives in the cycle
+a new DATA flit is sent. The delay line stands for everything after the unit,
+and a recovery empties it (harsher than the lanes unit, which finishes the
+flits it has taken). For every flit that leaves it the testbench
+checks that the block and the count of new DATA flits the sender used are the
+ones the wire has seen. ``dv/sva/ura_rty_checker.sv`` holds the window,
+pointer, accept, handshake, single-port, replay state and first-block
+assertions. Seeds 1 and 2 were run on this version and pass.

@@ -88,7 +88,11 @@ module ura_lan_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (lan_rty_peer_valid || lan_vc_peer_valid) |-> active && (state_prev_q == URA_LINK_CONFIG));
 
-  // Flit register handshake
+  // Flit register handshake. Retry relies on the flit it offers with the
+  // peer E being taken, since it carries the first block after a recovery.
+  a_ready_peer_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) lan_rty_peer_valid |-> lan_rty_ready_t3);
+
   a_ready_active :
   assert property (@(posedge clk) disable iff (!rst_n) lan_rty_ready_t3 |-> active);
 
@@ -97,6 +101,12 @@ module ura_lan_checker
 
   a_ready_free :
   assert property (@(posedge clk) disable iff (!rst_n) lan_rty_ready_t3 == (active && !tx_hold_valid_t4));
+
+  // Flits are kept into RECOVERY until sent, and cleared a cycle after any other state
+  a_flit_kept_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_flit_valid_t4 |-> (state_prev_q == URA_LINK_ACTIVE) ||
+      (state_prev_q == URA_LINK_RECOVERY));
 
   a_hold_behind_flit :
   assert property (@(posedge clk) disable iff (!rst_n) tx_hold_valid_t4 |-> tx_flit_valid_t4);

@@ -11,6 +11,9 @@ module ura_rty_checker
     input logic rty_prs_valid_r4,
     input logic prs_rty_room_r4,
     input logic lan_all_down,
+    input logic lan_all_active,
+    input logic lan_rty_peer_valid,
+    input ura_flit_hdr_t tx_hdr_t3,
     input logic [URA_SEQ_BITS-1:0] next_seq_q,
     input logic [URA_SEQ_BITS-1:0] oldest_seq_q,
     input logic [URA_SEQ_BITS-1:0] expected_seq_q,
@@ -57,6 +60,12 @@ module ura_rty_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rty_fmt_take_t3 |-> fmt_rty_valid_t3 && rty_lan_valid_t3 && lan_rty_ready_t3);
 
+  // The first flit after CONFIG carries a credit block
+  a_block_after_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lan_rty_peer_valid && lan_all_active && lan_rty_ready_t3 |->
+      (tx_hdr_t3.flit_type == URA_FLIT_NULL) || (tx_hdr_t3.flit_type == URA_FLIT_NAK));
+
   // Single-port replay buffer
   a_replay_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(replay_write_t3 && replay_read_t3));
@@ -85,6 +94,9 @@ bind ura_rty ura_rty_checker u_rty_checker (
     .rty_prs_valid_r4(rty_prs_valid_r4),
     .prs_rty_room_r4(prs_rty_room_r4),
     .lan_all_down(lan_all_down),
+    .lan_all_active(lan_all_active),
+    .lan_rty_peer_valid(lan_rty_peer_valid),
+    .tx_hdr_t3(tx_hdr_t3),
     .next_seq_q(next_seq_q),
     .oldest_seq_q(oldest_seq_q),
     .expected_seq_q(expected_seq_q),

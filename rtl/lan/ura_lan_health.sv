@@ -117,12 +117,13 @@ module ura_lan_health
 
   // Training words at a marker beat mean the peer is in RECOVERY, or, with
   // the fresh-start bit, that it went through DOWN and trains again. Missing
-  // markers on several lanes at once mean it went DOWN or was reset, as long
-  // as fewer than three lanes still carry one. A peer that left ACTIVE sends
-  // no marker on any lane, while a group of failed lanes leaves good markers
-  // on the rest and must fail lane by lane so the link degrades. A check
-  // byte mismatch alone is what a single bit error gives, so it only counts
-  // toward the health of its lane.
+  // markers on several lanes at once mean it went DOWN or was reset only when
+  // no good lane carries one. A peer that left ACTIVE sends no marker on any
+  // lane, and noise cannot make a marker with the right lane number and
+  // count, so even one or two markers prove that the rest are failed lanes,
+  // stuck at zero or not. They must fail lane by lane so the link degrades or
+  // goes DOWN with a notice. A check byte mismatch alone is what a single bit
+  // error gives, so it only counts toward the health of its lane.
   always_comb begin
     missing_lanes  = '0;
     marker_lanes   = '0;
@@ -140,8 +141,7 @@ module ura_lan_health
   assign peer_recovery = marker_eval_q && !peer_restart &&
       (training_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES));
   assign link_lost = peer_restart || (marker_eval_q && !peer_recovery &&
-      (missing_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES)) &&
-      (marker_lanes < ura_lan_index_t'(URA_LAN_LOST_LANES)));
+      (missing_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES)) && (marker_lanes == '0));
   assign health_update = marker_eval_q && !peer_recovery && !link_lost;
 
   // Failure counts per window, and missing markers twice in a row

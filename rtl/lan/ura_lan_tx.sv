@@ -5,7 +5,8 @@
 // marker_interval flit beats and another marker, and so on. At 8 or 4 lanes a
 // flit takes two or four beats. A one-flit hold register in front of the flit
 // register lets lan_rty_ready_t3 come from flops alone, while a flit offered
-// when the flit register frees up still goes straight into it.
+// when the flit register frees up still goes straight into it. On entry to
+// RECOVERY we finish the flits already taken before the training words start.
 module ura_lan_tx
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -41,6 +42,9 @@ module ura_lan_tx
   ura_flit_t hold_q;
   logic hold_valid_q;
   logic active;
+  logic recovering;
+  logic drain_q;
+  logic sending;
   logic flit_beat;
   logic flit_done;
   logic flit_free;
@@ -72,13 +76,27 @@ module ura_lan_tx
   ura_lan_mask_t map_in_use;
 
   assign active = (ctl_tx_state == URA_LINK_ACTIVE);
+  assign recovering = (ctl_tx_state == URA_LINK_RECOVERY);
   assign marker_due = (beat_index_q == '0);
+
+  // Retry counts every flit it hands us as sent, credit blocks included, so
+  // a recovery keeps the ACTIVE beat pattern until the flit and hold
+  // registers are empty. A DOWN still drops them, since it clears retry too.
+  assign sending = active || (recovering && drain_q && (flit_valid_q || hold_valid_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= active || (drain_q && recovering);
+    end
+  end
 
   // Transmit lane map, loaded from the peer record until ACTIVE
   ura_lan_map u_map (
       .clk(clk),
       .rst_n(rst_n),
-      .map_load(!active),
+      .map_load(!sending),
       .map_use_lanes(ctl_tx_use_lanes),
       .map_width(ctl_tx_width),
       .map_physical(map_physical),
@@ -89,7 +107,7 @@ module ura_lan_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       width_q <= URA_WIDTH_16;
-    end else if (!active) begin
+    end else if (!sending) begin
       width_q <= ctl_tx_width;
     end
   end
@@ -98,7 +116,7 @@ module ura_lan_tx
   // phy_tx_ready reaches no further upstream than these load enables. A flit
   // taken while the flit register is busy waits in the hold register, which
   // then goes first.
-  assign flit_beat = phy_tx_ready && active && !marker_due;
+  assign flit_beat = phy_tx_ready && sending && !marker_due;
   assign sub_last = (sub_q == ura_lan_last_sub(width_q));
   assign flit_done = flit_beat && sub_last;
   assign flit_free = !flit_valid_q || flit_done;
@@ -111,7 +129,7 @@ module ura_lan_tx
     if (!rst_n) begin
       flit_valid_q <= 1'b0;
       hold_valid_q <= 1'b0;
-    end else if (!active) begin
+    end else if (!sending) begin
       flit_valid_q <= 1'b0;
       hold_valid_q <= 1'b0;
     end else begin
@@ -134,7 +152,7 @@ module ura_lan_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sub_q <= '0;
-    end else if (!active) begin
+    end else if (!sending) begin
       sub_q <= '0;
     end else if (flit_beat) begin
       sub_q <= sub_last ? '0 : sub_q + 1'b1;
@@ -190,7 +208,7 @@ module ura_lan_tx
   always_comb begin
     for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
       out_next[lane] = '0;
-      case (ctl_tx_state)
+      case (sending ? URA_LINK_ACTIVE : ctl_tx_state)
         URA_LINK_DOWN: begin
           if (notice_left_q != '0) begin
             out_next[lane] = ura_lan_ctl_word(URA_LAN_TAG_NOTICE, ura_lan_index_t'(lane), 1'b0,
@@ -245,7 +263,7 @@ module ura_lan_tx
       beat_index_q <= '0;
       marker_count_q <= '0;
       check_q <= '0;
-    end else if (!active) begin
+    end else if (!sending) begin
       beat_index_q <= '0;
       marker_count_q <= '0;
       check_q <= '0;
@@ -265,7 +283,7 @@ module ura_lan_tx
   assign phy_tx_data = out_q;
   assign tx_flit_valid_t4 = flit_valid_q;
   assign tx_hold_valid_t4 = hold_valid_q;
-  assign tx_marker_load = phy_tx_ready && active && marker_due;
+  assign tx_marker_load = phy_tx_ready && sending && marker_due;
   assign tx_beat_index = beat_index_q;
   assign tx_lanes_in_use = map_in_use;
 

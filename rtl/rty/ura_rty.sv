@@ -111,11 +111,12 @@ module ura_rty
       ura_payload_t'({FEC_PAYLOAD_BITS{1'b1}}) : '1;
 
   // Priority: NAK, replay, new DATA, NULL. The peer E from CONFIG arrives in
-  // the first ACTIVE cycle, so new data waits that cycle too, or it would go
-  // out ahead of the replay it starts.
+  // the first ACTIVE cycle, and that cycle always sends a NAK or a NULL. A
+  // replay flit held from RECOVERY is stale there, and new data must wait for
+  // the replay that the peer E starts.
   assign send_t3 = lan_all_active && lan_rty_ready_t3;
   assign nak_send_t3 = send_t3 && nak_pending_q;
-  assign replay_send_t3 = send_t3 && !nak_pending_q && held_valid_q;
+  assign replay_send_t3 = send_t3 && !nak_pending_q && !lan_rty_peer_valid && held_valid_q;
   assign take_t3 = send_t3 && !nak_pending_q && !replay_active_q && !lan_rty_peer_valid &&
       fmt_rty_valid_t3 && window_open;
 
@@ -129,7 +130,7 @@ module ura_rty
     tx_body_t3 = '0;
     if (nak_pending_q) begin
       tx_hdr_t3.flit_type = URA_FLIT_NAK;
-    end else if (held_valid_q) begin
+    end else if (held_valid_q && !lan_rty_peer_valid) begin
       tx_hdr_t3.seq = replay_flit_t3.hdr.seq;
       tx_hdr_t3.flit_type = replay_flit_t3.hdr.flit_type;
       tx_body_t3 = replay_flit_t3.payload;

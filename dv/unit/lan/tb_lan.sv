@@ -1154,6 +1154,41 @@ module tb_lan;
     end
   endtask
 
+  // Lanes of one direction stick at zero all at once. While one or two good
+  // lanes still carry markers, the receiver must take the rest as failed
+  // lanes: RECOVERY, fewer than 4 lanes, DOWN with a notice. With every lane
+  // stuck at zero it cannot tell a peer that went DOWN, and goes DOWN at once.
+  task automatic stuck_zero_run(int unsigned new_rate, int unsigned keep);
+    int dir;
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    logic [LANES-1:0] lanes;
+    dir = $urandom_range(1);
+    start_recovery_run(new_rate, 1'($urandom), 1'($urandom), random_interval(), 2'b11, 2'b11);
+    snapshot(recovery_before, down_before);
+    lanes = ALL_LANES;
+    for (int k = 0; k < keep; k++) lanes[pick_from(lanes)] = 1'b0;
+    wait_cycles($urandom_range(2 * (mon_interval + 1) * rate));
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lanes[lane]) begin
+        stuck_word[dir][lane] = '0;
+        stuck[dir][lane] = 1'b1;
+        faulted[dir][lane] = 1'b1;
+      end
+    end
+    await_peer_down(4 * (mon_interval + 2) * rate + 24'd20000);
+    if (keep != 0 && recovery_count[1-dir] == recovery_before[1-dir]) begin
+      fail($sformatf("%0d lanes stuck at zero beside %0d good markers taken for a peer DOWN",
+                     LANES - keep, keep));
+    end
+    if (keep == 0 && recovery_count[1-dir] != recovery_before[1-dir]) begin
+      fail("every lane stuck at zero went through RECOVERY instead of DOWN");
+    end
+    await_down(1000);
+    allow_marker_errors(1'b0);
+    checks += 2;
+  endtask
+
   // One side goes DOWN on its own, and the peer must follow within the bound
   // of the link-down notice (training peer) or of one marker period (ACTIVE
   // peer), never through its training timeout
@@ -1666,6 +1701,14 @@ module tb_lan;
     degrade_run(1, 1'b0, 1'b0);
     step_name = "degrade_run";
     degrade_run(1 << $urandom_range(3), 1'($urandom), 1'($urandom));
+
+    // Lanes stuck at zero beside one or two good markers, and every lane at zero
+    step_name = "stuck_zero_run";
+    stuck_zero_run(1, 1);
+    step_name = "stuck_zero_run";
+    stuck_zero_run(1 << $urandom_range(3), 2);
+    step_name = "stuck_zero_run";
+    stuck_zero_run(1 << $urandom_range(3), 0);
 
     // Recovery asked for by firmware on either side, and a peer that restarts
     step_name = "start_recovery_run";

@@ -88,6 +88,9 @@ module tb_rty;
     ura_flit_t flit;
     logic ok;
     longint arrival;
+    logic fresh;
+    ura_credit_blk_t block_sent;
+    int unsigned since_block;
   } wire_flit_t;
 
   int unsigned model_next[SIDES];
@@ -117,6 +120,8 @@ module tb_rty;
   int unsigned cycle_next[SIDES];
   ura_rty_evt_t model_evt[SIDES];
   wire_flit_t channel[SIDES][$];
+  ura_credit_blk_t wire_block[SIDES];
+  int unsigned wire_since[SIDES];
   ura_flit_t last_data[SIDES];
   logic last_data_valid[SIDES];
 
@@ -134,7 +139,15 @@ module tb_rty;
   int unsigned count_replay[SIDES];
   int unsigned count_timeout[SIDES];
   int unsigned recovery_cycles;
+  logic resume_due;
   int unsigned sent_before;
+  int unsigned held_resumes;
+  logic drop_once[SIDES];
+  int bump_channel[SIDES];
+  int unsigned nak_with_take[SIDES];
+  int unsigned nak_take_resent[SIDES];
+  logic nak_take_pending[SIDES];
+  int unsigned nak_take_seq[SIDES];
 
   // Stimulus knobs
   int unsigned fmt_percent[SIDES];
@@ -187,6 +200,9 @@ module tb_rty;
       model_replay_seq[s] = 0;
       channel[s].delete();
       last_data_valid[s] = 1'b0;
+      wire_block[s] = '0;
+      wire_since[s] = 0;
+      nak_take_pending[s] = 1'b0;
     end
   endfunction
 
@@ -228,8 +244,8 @@ module tb_rty;
     check(lan_valid[s] == link_active, "valid follows the active link");
     check(credit_due[s] == model_credit_due(s), $sformatf("side %0d credit due", s));
     send = link_active && lan_ready[s];
-    expect_take = send && !model_nak_pending[s] && !model_replay[s] && fmt_valid[s] &&
-        (cycle_unacked[s] < WINDOW);
+    expect_take = send && !model_nak_pending[s] && !model_replay[s] && !peer_valid[s] &&
+        fmt_valid[s] && (cycle_unacked[s] < WINDOW);
     check(fmt_take[s] == expect_take, $sformatf("side %0d take, expected %0b", s, expect_take));
     if (send && fmt_valid[s] && !expect_take) stalls[s]++;
     if (!send) return;
@@ -247,6 +263,12 @@ module tb_rty;
       cycle_nak_sent[s] = 1'b1;
       model_evt[s].nak_sent = 1'b1;
       count_nak[s]++;
+    end else if (peer_valid[s]) begin
+      // First cycle after CONFIG: a block goes out before any replayed flit
+      check(hdr.flit_type == URA_FLIT_NULL, $sformatf(
+            "side %0d first flit after CONFIG is type %0d, expected NULL", s, hdr.flit_type));
+      check(hdr.seq == model_expected[s][7:0], "NULL carries E");
+      expected_payload = '0;
     end else if (model_replay[s] && model_replay_first[s] && hdr.flit_type == URA_FLIT_NULL) begin
       // Replay buffer read in the first cycle of a replay
       check(hdr.seq == model_expected[s][7:0], "NULL carries E");
@@ -256,6 +278,10 @@ module tb_rty;
             "side %0d replay seq %0d, expected %0d", s, hdr.seq, model_replay_seq[s]));
       check(hdr.flit_type == model_sent_type[s][model_replay_seq[s]], "replay type");
       expected_payload = model_sent[s][model_replay_seq[s]];
+      if (nak_take_pending[s] && model_replay_seq[s] == nak_take_seq[s]) begin
+        nak_take_resent[s]++;
+        nak_take_pending[s] = 1'b0;
+      end
       model_replay_seq[s] = (model_replay_seq[s] + 1) & 8'hff;
       if (model_replay_seq[s] == model_next[s]) model_replay[s] = 1'b0;
     end else if (expect_take) begin
@@ -286,7 +312,33 @@ module tb_rty;
       model_freed_sent[s]   = freed[s];
       if (hdr.flit_type == URA_FLIT_DATA_CREDIT) credit_flits[s]++;
     end
-    channel[s].push_back('{flit: tx_flit[s], ok: 1'b1, arrival: cycle + LATENCY});
+    channel[s].push_back('{
+        flit: tx_flit[s],
+        ok: 1'b1,
+        arrival: cycle + LATENCY,
+        fresh: expect_take,
+        block_sent: model_freed_sent[s],
+        since_block: model_since_credit[s]
+    });
+  endfunction
+
+  // The channel stands for everything after the retry unit, so a flit popped
+  // from it has left the PHY. The block and the count of new DATA flits the
+  // sender used for each flit must be the ones the wire has seen. A recovery
+  // empties the channel, which is harsher than the lanes unit, since that
+  // finishes the flits it has taken.
+  function automatic void wire_credit(int s, wire_flit_t item);
+    ura_flit_hdr_t hdr;
+    hdr = item.flit[HDR_BITS-1:0];
+    if (hdr.flit_type != URA_FLIT_DATA) begin
+      wire_block[s] = item.flit[HDR_BITS+:CREDIT_BITS];
+      wire_since[s] = 0;
+    end else if (item.fresh && wire_since[s] < 31) begin
+      wire_since[s]++;
+    end
+    check(wire_block[s] == item.block_sent && wire_since[s] == item.since_block, $sformatf(
+          "side %0d seq %0d: sender counted block %h and %0d DATA flits since, the wire %h and %0d",
+          s, hdr.seq, item.block_sent, item.since_block, wire_block[s], wire_since[s]));
   endfunction
 
   // Receive check for side s, flit from the peer
@@ -342,6 +394,13 @@ module tb_rty;
           cycle_from[s]  = hdr.seq;
           cycle_start[s] = (hdr.seq != cycle_next[s]);
           cycle_stop[s]  = (hdr.seq == cycle_next[s]);
+          // The flit going out now is past the NAK's E, so the peer drops it
+          // as a gap and the replay must send it again
+          if (cycle_start[s] && model_next[s] != cycle_next[s]) begin
+            nak_with_take[s]++;
+            nak_take_pending[s] = 1'b1;
+            nak_take_seq[s] = cycle_next[s];
+          end
         end
       end
 
@@ -447,21 +506,25 @@ module tb_rty;
   // Drivers
 
   task automatic drive_inputs();
-    // Recovery: training words replace flits, then CONFIG brings the peer's E
+    // Recovery: training words replace flits, and the flits in flight are
+    // lost. CONFIG brings the peer's E in the first ACTIVE cycle.
     if (recovery_cycles != 0) begin
       link_active = 1'b0;
       for (int s = 0; s < SIDES; s++) begin
         channel[s].delete();
-        peer_valid[s] = (recovery_cycles == 1);
-        peer_expected[s] = 8'(model_expected[1-s]);
-      end
-      recovery_cycles--;
-    end else begin
-      link_active = !link_down;
-      for (int s = 0; s < SIDES; s++) begin
         peer_valid[s] = 1'b0;
         peer_expected[s] = 8'($urandom());
       end
+      recovery_cycles--;
+      resume_due = (recovery_cycles == 0);
+    end else begin
+      link_active = !link_down;
+      for (int s = 0; s < SIDES; s++) begin
+        peer_valid[s] = resume_due;
+        peer_expected[s] = resume_due ? 8'(model_expected[1-s]) : 8'($urandom());
+      end
+      if (resume_due && g_side[0].u_dut.held_valid_q) held_resumes++;
+      resume_due = 1'b0;
     end
 
     for (int s = 0; s < SIDES; s++) begin
@@ -482,6 +545,10 @@ module tb_rty;
       prs_room[s]  = ($urandom_range(99) < room_percent[s]);
 
       // Freed counts only grow
+      if (bump_channel[s] >= 0) begin
+        freed[s][bump_channel[s]] = freed[s][bump_channel[s]] + 8'd1;
+        bump_channel[s] = -1;
+      end
       if ($urandom_range(99) < freed_percent) begin
         int unsigned c;
         c = $urandom_range(URA_NUM_CHAN - 1);
@@ -492,12 +559,16 @@ module tb_rty;
       rx_valid[s] = 1'b0;
       rx_ok[s] = 1'b1;
       rx_flit[s] = '0;
-      if (!link_active) begin
-        // Nothing arrives during recovery
+      if (!link_active || peer_valid[s]) begin
+        // Nothing arrives during recovery, nor with the peer E
       end else if (channel[peer].size() != 0 && channel[peer][0].arrival <= cycle) begin
         wire_flit_t item;
         item = channel[peer].pop_front();
-        if ($urandom_range(999) < drop_permille + drop_into[s]) begin
+        wire_credit(peer, item);
+        if (drop_once[s] && item.flit[9:8] == 2'(URA_FLIT_DATA)) begin
+          drop_once[s] = 1'b0;
+          item.ok = 1'b0;
+        end else if ($urandom_range(999) < drop_permille + drop_into[s]) begin
           item.ok = 1'b0;
         end else begin
           rx_valid[s] = 1'b1;
@@ -645,6 +716,10 @@ module tb_rty;
       freed[s] = '0;
       peer_expected[s] = '0;
       peer_valid[s] = 1'b0;
+      drop_once[s] = 1'b0;
+      bump_channel[s] = -1;
+      nak_with_take[s] = 0;
+      nak_take_resent[s] = 0;
       data_sent[s] = 0;
       data_rcvd[s] = 0;
       credit_flits[s] = 0;
@@ -657,6 +732,8 @@ module tb_rty;
       count_timeout[s] = 0;
     end
     recovery_cycles = 0;
+    resume_due = 1'b0;
+    held_resumes = 0;
     model_clear();
     quiet_knobs();
     repeat (3) @(negedge clk);
@@ -808,6 +885,59 @@ module tb_rty;
     check(data_sent[0] + data_sent[1] > sent_before + 100, "new data after an idle recovery");
     check_model_state("idle recovery");
     check_delivered("idle recovery");
+
+    // A block still in flight when the link leaves ACTIVE is lost with it.
+    // Side 0 hears no ACK, so its ACK timer replays and a replay flit is held
+    // at the end of the recovery, while its peer E equals N and restarts no
+    // replay. New data follows at once.
+    held_resumes = 0;
+    for (int round = 0; round < 8; round++) begin
+      link_restart(URA_FEC_SSC3);
+      quiet_knobs();
+      cfg.ack_timeout = 16'd30;
+      drop_into[0] = 1000;
+      repeat (10) step_cycle();
+      fmt_percent[0] = 100;
+      repeat (2) step_cycle();
+      fmt_percent[0] = 0;
+      repeat ($urandom_range(40, 80)) step_cycle();
+      bump_channel[0] = round % URA_NUM_CHAN;
+      repeat (3) step_cycle();
+      recovery_cycles = 40;
+      repeat (41) step_cycle();
+      fmt_percent[0] = 100;
+      repeat (30) step_cycle();
+      drain(500);
+      check_model_state("block lost in a recovery");
+      check_delivered("block lost in a recovery");
+    end
+    check(held_resumes >= 4, $sformatf("%0d recoveries ended with a replay flit held",
+                                       held_resumes));
+    cfg.ack_timeout = 16'd200;
+
+    // A NAK arriving in the cycle that sends new DATA flit N. Side 1 loses
+    // one flit while side 0 streams, and the replay from the NAK's E must
+    // send N again, because the peer dropped it as a gap.
+    for (int s = 0; s < SIDES; s++) begin
+      nak_with_take[s] = 0;
+      nak_take_resent[s] = 0;
+    end
+    for (int round = 0; round < 4; round++) begin
+      link_restart(URA_FEC_SSC3);
+      quiet_knobs();
+      fmt_percent[0] = 100;
+      fmt_percent[1] = (round % 2 == 0) ? 0 : 50;
+      ready_period[0] = (round < 2) ? 1 : 2;
+      repeat (20) step_cycle();
+      drop_once[1] = 1'b1;
+      repeat (60) step_cycle();
+      drain(300);
+      check_model_state("NAK with new DATA");
+      check_delivered("NAK with new DATA");
+    end
+    check(nak_with_take[0] >= 2, $sformatf("NAK met a new DATA flit %0d times", nak_with_take[0]));
+    check(nak_take_resent[0] == nak_with_take[0], $sformatf(
+          "flit sent with the NAK replayed %0d of %0d times", nak_take_resent[0], nak_with_take[0]));
 
     for (int s = 0; s < SIDES; s++) begin
       $display(
