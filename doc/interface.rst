@@ -254,6 +254,11 @@ opened. For example, with ``CREDIT_INTERVAL`` at 16 and streams in both
 directions, at most 19 DATA flits pass between blocks, and a block costs 7
 payload bytes, or at most 13 with padding.
 
+The rule holds across a recovery because no flit that has been sent is lost
+before the PHY. On entry to RECOVERY the lanes unit finishes the flits it has
+taken before it sends training words. The first flit after CONFIG is always a
+NULL or a NAK, so a block goes out before any DATA flit.
+
 Slots
 -----
 
@@ -607,9 +612,16 @@ goes to DOWN at its next marker beat. A link-down request, a protocol error
 and a DOWN from ACTIVE send no notice.
 
 An ACTIVE side takes its peer as DOWN or reset at a marker beat where 3 or more
-lanes carry no marker and fewer than 3 lanes carry one. When several lanes fail
-at once while 3 or more still carry markers, they are lane failures, and the
-link goes to RECOVERY and degrades or goes DOWN by the rules above.
+good lanes carry no marker and none carries one. When several lanes fail at
+once while at least one good lane still carries its marker, they are lane
+failures, whatever they deliver (zero words included), and the link goes to
+RECOVERY and degrades or goes DOWN by the rules above. Only every good lane
+failing within one marker period looks like a peer that went DOWN.
+
+Flit payload that forges training and notice words can take a side in TRAIN or
+RECOVERY DOWN while its peer is still ACTIVE, that is for up to one marker
+period after the side left ACTIVE or DOWN. The lanes unit notes give the exact
+condition.
 
 Retry
 -----
@@ -640,8 +652,12 @@ The following cases are settled as well:
 * A NAK whose E equals N ends a running replay and replays nothing.
 * The ACK timer does not expire in a cycle where O moves.
 * A pending NAK is withdrawn when flit E is accepted before the NAK is sent.
-* A NAK that arrives in the same cycle as a new DATA flit is sent is compared
-  against N before that flit, so it does not cause that flit to be replayed.
+* A NAK that arrives in the same cycle as new DATA flit N is sent is checked
+  against the window before that flit. A NAK naming N replays nothing, and
+  flit N goes out once. A NAK naming an E below N replays E to N,
+  flit N included, because the receiver is waiting for E and drops N as a
+  gap. The flit counts once as new DATA for the credit interval and its
+  replay does not count.
 
 Errors and reset
 ----------------
@@ -751,7 +767,7 @@ An access to an address not listed gets PSLVERR.
    * - 0x004
      - ``LINK_CTRL``
      - RW
-     - [0] ``UP`` (write 1 to request link-up, reads 0), [1] ``DOWN`` (write 1 to request link-down, reads 0; wins over ``UP`` in the same write), [3:2] ``WIDTH_CAP`` (0: 16, 1: 8, 2: 4 lanes), [5:4] ``SPARE_MASK``, [8] ``FEC`` (0 none, 1 SSC3). Reset 0x0000_0130
+     - [0] ``UP`` (write 1 to request link-up, reads 0), [1] ``DOWN`` (write 1 to request link-down, reads 0; wins over ``UP`` in the same write), [3:2] ``WIDTH_CAP`` (0: 16, 1: 8, 2: 4 lanes; a write of 3 is stored as 2), [5:4] ``SPARE_MASK``, [8] ``FEC`` (0 none, 1 SSC3). Reset 0x0000_0130
    * - 0x008
      - ``LINK_STATUS``
      - RO
