@@ -1,4 +1,4 @@
-// Read, retry, FEC and reset tests, included in tb_top
+// Read, retry, FEC, register and reset tests, included in tb_top
 
 task automatic test_read_single();
   for (int side = 0; side < SIDES; side++) begin
@@ -945,6 +945,971 @@ task automatic test_marker_lookalike();
   end
 endtask
 
+// Registers, counters and ports in reset ---------------------------------------
+
+localparam logic [11:0] CSR_LANE_CORR = 12'h080;
+localparam logic [11:0] CSR_LANE_MARKER_ERR = 12'h0C8;
+localparam logic [11:0] CSR_DROPS = 12'h110;
+localparam int CSR_DROP_COUNTERS = 4;
+localparam int CSR_STRM_IN_DROPS = 0;
+localparam int CSR_STRM_OUT_DROPS = 1;
+localparam int CSR_STRM_TRUNC = 2;
+localparam int CSR_MSG_DROPS = 3;
+localparam int CSR_RW_REGS = 9;
+localparam int CSR_PRS_ENTRIES = 32;
+localparam int CSR_PRS_WORDS = 9;
+localparam logic [31:0] CSR_PRS_CTRL_MASK = 32'h1FF7_3F1F;
+localparam logic [31:0] CSR_PRS_FIELD_MASK = 32'h803F_01FF;
+localparam int CSR_LEN_BASE_MAX = 58;
+localparam int CSR_SEQ_GAPS = 11;
+localparam int CSR_DUP_DROPS = 12;
+localparam int CSR_PROTOCOL_ERRORS = 14;
+localparam logic [31:0] IRQ_BIT_PROTOCOL_ERROR = 32'h01;
+localparam logic [31:0] IRQ_BIT_LINK_DOWN = 32'h02;
+localparam logic [31:0] IRQ_BIT_LINK_UP = 32'h04;
+localparam logic [31:0] IRQ_BIT_TRAIN_TIMEOUT = 32'h10;
+localparam logic [31:0] IRQ_ALL_BITS = 32'h1F;
+
+// Read-write registers: offset, writable bits and reset value
+function automatic void csr_rw_reg(int index, output logic [11:0] addr, output logic [31:0] mask,
+                                   output logic [31:0] reset_value);
+  case (index)
+    0: begin
+      addr = REG_LINK_CTRL;
+      mask = 32'h0000_013C;
+      reset_value = 32'h0000_0130;
+    end
+    1: begin
+      addr = REG_IRQ_ENABLE;
+      mask = 32'h0000_001F;
+      reset_value = 32'h0;
+    end
+    2: begin
+      addr = REG_VC_WEIGHT;
+      mask = 32'h0000_FFFF;
+      reset_value = 32'h0000_1111;
+    end
+    3: begin
+      addr = REG_ACK_TIMEOUT;
+      mask = 32'h0000_FFFF;
+      reset_value = 32'd4096;
+    end
+    4: begin
+      addr = REG_NAK_TIMEOUT;
+      mask = 32'h0000_FFFF;
+      reset_value = 32'd1024;
+    end
+    5: begin
+      addr = REG_MARKER_INTERVAL;
+      mask = 32'h0000_03FC;
+      reset_value = 32'd256;
+    end
+    6: begin
+      addr = REG_CREDIT_INTERVAL;
+      mask = 32'h0000_001F;
+      reset_value = 32'd16;
+    end
+    7: begin
+      addr = REG_MARKER_ERR_LIMIT;
+      mask = 32'h0000_00FF;
+      reset_value = 32'd32;
+    end
+    default: begin
+      addr = REG_TRAIN_TIMEOUT;
+      mask = 32'h00FF_FFFF;
+      reset_value = 32'h0010_0000;
+    end
+  endcase
+endfunction
+
+function automatic logic [11:0] csr_prs_addr(int entry, int word);
+  return 12'(int'(REG_PRS_CTRL) + int'(REG_PRS_STRIDE) * entry + 4 * word);
+endfunction
+
+task automatic csr_bus(int side, logic [11:0] addr, bit write, logic [31:0] wdata,
+                       output logic [31:0] rdata, output bit slverr);
+  if (side == 0) firmware_a.apb_access(addr, write, wdata, rdata, slverr);
+  else firmware_b.apb_access(addr, write, wdata, rdata, slverr);
+endtask
+
+task automatic csr_read(int side, logic [11:0] addr, output logic [31:0] value);
+  bit slverr;
+  csr_bus(side, addr, 1'b0, '0, value, slverr);
+  if (slverr) tb_fail($sformatf("side %s: PSLVERR reading %03x", side_name(side), addr));
+endtask
+
+// A read that must return the expected bits under mask
+task automatic csr_expect(int side, logic [11:0] addr, logic [31:0] mask, logic [31:0] expected,
+                          string what);
+  logic [31:0] value;
+  csr_read(side, addr, value);
+  if ((value & mask) !== (expected & mask)) begin
+    tb_fail($sformatf(
+            "side %s: %s at %03x reads %08x, expected %08x under mask %08x",
+            side_name(
+                side
+            ),
+            what,
+            addr,
+            value,
+            expected & mask,
+            mask
+            ));
+  end
+endtask
+
+task automatic csr_write(int side, logic [11:0] addr, logic [31:0] value, bit error_expected,
+                         string what);
+  logic [31:0] unused;
+  bit slverr;
+  csr_bus(side, addr, 1'b1, value, unused, slverr);
+  if (slverr != error_expected) begin
+    tb_fail($sformatf(
+            "side %s: writing %08x to %s at %03x gave PSLVERR %0d, expected %0d",
+            side_name(
+                side
+            ),
+            value,
+            what,
+            addr,
+            slverr,
+            error_expected
+            ));
+  end
+endtask
+
+function automatic logic side_irq(int side);
+  return (side == 0) ? irq_a : irq_b;
+endfunction
+
+task automatic csr_expect_irq(int side, logic [31:0] status, logic [31:0] enable, string label);
+  logic expected;
+  expected = |(status & enable & IRQ_ALL_BITS);
+  repeat (2) @(posedge clk);
+  if (side_irq(side) !== expected) begin
+    tb_fail($sformatf(
+            "side %s %s: irq is %b with IRQ_STATUS %02x and IRQ_ENABLE %02x",
+            side_name(
+                side
+            ),
+            label,
+            side_irq(
+                side
+            ),
+            status,
+            enable
+            ));
+  end
+endtask
+
+// Every register of the map against its value after reset, link DOWN
+task automatic csr_check_reset_values(int side);
+  logic [11:0] addr;
+  logic [31:0] mask, reset_value;
+  csr_expect(side, REG_ID, '1, ID_VALUE, "ID");
+  for (int r = 0; r < CSR_RW_REGS; r++) begin
+    csr_rw_reg(r, addr, mask, reset_value);
+    csr_expect(side, addr, '1, reset_value, "read-write register after reset");
+  end
+  csr_expect(side, REG_LINK_STATUS, 32'hFFFF_FC0F, 32'h0, "LINK_STATUS state and reserved bits");
+  csr_expect(side, REG_LANE_GOOD, 32'hFFFC_0000, 32'h0, "LANE_GOOD reserved bits");
+  csr_expect(side, REG_LANE_LOCKED, 32'hFFFC_0000, 32'h0, "LANE_LOCKED reserved bits");
+  csr_expect(side, REG_IRQ_STATUS, '1, 32'h0, "IRQ_STATUS");
+  for (int i = 0; i < int'(COUNTERS); i++) begin
+    csr_expect(side, 12'(int'(REG_COUNTERS) + 4 * i), '1, 32'h0, counter_name(i));
+  end
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    csr_expect(side, 12'(int'(CSR_LANE_CORR) + 4 * l), '1, 32'h0, "LANE_CORR");
+    csr_expect(side, 12'(int'(CSR_LANE_MARKER_ERR) + 4 * l), '1, 32'h0, "LANE_MARKER_ERR");
+  end
+  for (int i = 0; i < CSR_DROP_COUNTERS; i++) begin
+    csr_expect(side, 12'(int'(CSR_DROPS) + 4 * i), '1, 32'h0, "drop counter");
+  end
+  for (int e = 0; e < CSR_PRS_ENTRIES; e++) begin
+    for (int w = 0; w < CSR_PRS_WORDS; w++) begin
+      csr_expect(side, csr_prs_addr(e, w), '1, 32'h0, "parser table word");
+    end
+  end
+  csr_expect_irq(side, 32'h0, 32'h0, "after reset");
+endtask
+
+// Gaps in the map, parser entry words past field 7 among them
+task automatic csr_check_unmapped(int side);
+  logic [11:0] holes[$];
+  logic [31:0] value;
+  bit slverr;
+  holes = '{12'h038, 12'h03C, 12'h120, 12'h7FC};
+  holes.push_back(12'(12'h124 + 4 * $urandom_range(0, (12'h7F8 - 12'h124) / 4)));
+  for (int k = 0; k < 4; k++) begin
+    holes.push_back(csr_prs_addr(int'($urandom_range(0, CSR_PRS_ENTRIES - 1)),
+                                 CSR_PRS_WORDS + int'($urandom_range(0, 6))));
+  end
+  foreach (holes[k]) begin
+    csr_bus(side, holes[k], 1'b0, '0, value, slverr);
+    if (!slverr) begin
+      tb_fail($sformatf("side %s: read of unmapped %03x without PSLVERR", side_name(side),
+                        holes[k]));
+    end
+    csr_write(side, holes[k], $urandom, 1'b1, "unmapped address");
+  end
+endtask
+
+// Writable fields with random values, read-only registers and counters under writes
+task automatic csr_check_read_write(int side);
+  logic [11:0] addr;
+  logic [31:0] mask, reset_value, value, previous;
+  logic [11:0] read_only[4];
+  read_only = '{REG_ID, REG_LINK_STATUS, REG_LANE_GOOD, REG_LANE_LOCKED};
+  for (int round = 0; round < 4; round++) begin
+    for (int r = 0; r < CSR_RW_REGS; r++) begin
+      csr_rw_reg(r, addr, mask, reset_value);
+      value = $urandom;
+      // No link-up request while we test the fields, and only the widths defined
+      if (addr == REG_LINK_CTRL) begin
+        value[0] = 1'b0;
+        value[3:2] = 2'($urandom_range(0, 2));
+      end
+      csr_write(side, addr, value, 1'b0, "read-write register");
+      csr_expect(side, addr, '1, value & mask, "read-write register after a write");
+      if (addr == REG_IRQ_ENABLE) csr_expect_irq(side, 32'h0, value, "no status bits set");
+    end
+  end
+  for (int r = 0; r < CSR_RW_REGS; r++) begin
+    csr_rw_reg(r, addr, mask, reset_value);
+    csr_write(side, addr, reset_value, 1'b0, "read-write register");
+  end
+
+  // Read-only registers keep their value under writes. The spec leaves PSLVERR open for them.
+  foreach (read_only[k]) begin
+    logic [31:0] unused;
+    bit slverr;
+    csr_read(side, read_only[k], previous);
+    csr_bus(side, read_only[k], 1'b1, $urandom, unused, slverr);
+    csr_expect(side, read_only[k], '1, previous, "read-only register after a write");
+  end
+  for (int i = 0; i < int'(COUNTERS); i++) begin
+    csr_write(side, 12'(int'(REG_COUNTERS) + 4 * i), $urandom, 1'b0, counter_name(i));
+    csr_expect(side, 12'(int'(REG_COUNTERS) + 4 * i), '1, 32'h0, counter_name(i));
+  end
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    csr_write(side, 12'(int'(CSR_LANE_CORR) + 4 * l), $urandom, 1'b0, "LANE_CORR");
+    csr_write(side, 12'(int'(CSR_LANE_MARKER_ERR) + 4 * l), $urandom, 1'b0, "LANE_MARKER_ERR");
+  end
+endtask
+
+// Every parser table word, with LEN_BASE over 58 refused
+task automatic csr_check_table(int side);
+  logic [31:0] shadow[CSR_PRS_ENTRIES][CSR_PRS_WORDS];
+  logic [31:0] value;
+  bit refused;
+  for (int e = 0; e < CSR_PRS_ENTRIES; e++) begin
+    value = $urandom;
+    case (e % 4)
+      0: value[13:8] = 6'(CSR_LEN_BASE_MAX + 1 + int'($urandom_range(0, 4)));
+      1: value[13:8] = 6'(CSR_LEN_BASE_MAX);
+      default: ;
+    endcase
+    refused = int'(value[13:8]) > CSR_LEN_BASE_MAX;
+    csr_write(side, csr_prs_addr(e, 0), value, refused, "PRS_CTRL");
+    shadow[e][0] = refused ? 32'h0 : (value & CSR_PRS_CTRL_MASK);
+    for (int w = 1; w < CSR_PRS_WORDS; w++) begin
+      value = $urandom;
+      csr_write(side, csr_prs_addr(e, w), value, 1'b0, "PRS_FIELD");
+      shadow[e][w] = value & CSR_PRS_FIELD_MASK;
+    end
+  end
+  for (int e = 0; e < CSR_PRS_ENTRIES; e++) begin
+    for (int w = 0; w < CSR_PRS_WORDS; w++) begin
+      csr_expect(side, csr_prs_addr(e, w), '1, shadow[e][w], "parser table word");
+    end
+  end
+
+  // A refused write over a valid entry leaves it as it was
+  value = 32'h0000_3F01;
+  csr_write(side, csr_prs_addr(1, 0), value, 1'b1, "PRS_CTRL with LEN_BASE 63");
+  csr_expect(side, csr_prs_addr(1, 0), '1, shadow[1][0], "PRS_CTRL after a refused write");
+  for (int e = 0; e < CSR_PRS_ENTRIES; e++) begin
+    for (int w = 0; w < CSR_PRS_WORDS; w++) begin
+      csr_write(side, csr_prs_addr(e, w), 32'h0, 1'b0, "parser table word");
+    end
+  end
+endtask
+
+// Write-one-to-clear of IRQ_STATUS from a known set of bits, with irq following
+task automatic csr_check_w1c(int side, logic [31:0] status);
+  logic [31:0] enable, clear;
+  csr_expect(side, REG_IRQ_STATUS, '1, status, "IRQ_STATUS before the clears");
+  for (int round = 0; round < 8 && status != 0; round++) begin
+    enable = $urandom & IRQ_ALL_BITS;
+    if (round == 0) enable = status;
+    csr_write(side, REG_IRQ_ENABLE, enable, 1'b0, "IRQ_ENABLE");
+    csr_expect_irq(side, status, enable, "before a clear");
+    clear = (round == 0) ? 32'h0 : ($urandom & IRQ_ALL_BITS);
+    csr_write(side, REG_IRQ_STATUS, clear | ($urandom & 32'hFFFF_FFE0), 1'b0, "IRQ_STATUS");
+    status &= ~clear;
+    csr_expect(side, REG_IRQ_STATUS, '1, status, "IRQ_STATUS after a write-one-to-clear");
+    csr_expect_irq(side, status, enable, "after a clear");
+  end
+  csr_write(side, REG_IRQ_STATUS, IRQ_ALL_BITS, 1'b0, "IRQ_STATUS");
+  csr_expect(side, REG_IRQ_STATUS, '1, 32'h0, "IRQ_STATUS after clearing every bit");
+  csr_expect_irq(side, 32'h0, enable, "after clearing every bit");
+  csr_write(side, REG_IRQ_ENABLE, 32'h0, 1'b0, "IRQ_ENABLE");
+endtask
+
+task automatic test_csr_access();
+  logic [31:0] value, previous;
+  longint unsigned start;
+
+  // Link DOWN after reset
+  for (int side = 0; side < SIDES; side++) begin
+    csr_check_reset_values(side);
+    csr_check_unmapped(side);
+    csr_check_read_write(side);
+    csr_check_table(side);
+    csr_check_reset_values(side);
+  end
+
+  // Link up: status, and the table refuses writes
+  link_up_both(URA_FEC_SSC3);
+  for (int side = 0; side < SIDES; side++) begin
+    csr_expect(side, REG_LINK_STATUS, '1, 32'h0000_0104, "LINK_STATUS at 16 lanes with FEC");
+    csr_expect(side, REG_LANE_GOOD, 32'hFFFC_FFFF, 32'h0000_FFFF, "LANE_GOOD");
+    csr_expect(side, REG_LANE_LOCKED, 32'hFFFC_FFFF, 32'h0000_FFFF, "LANE_LOCKED");
+    csr_expect(side, REG_IRQ_STATUS, '1, IRQ_BIT_LINK_UP, "IRQ_STATUS after link-up");
+    for (int k = 0; k < 4; k++) begin
+      int entry, word;
+      entry = (k == 0) ? int'(URA_SLOT_R) : int'($urandom_range(0, CSR_PRS_ENTRIES - 1));
+      word  = (k < 2) ? k : int'($urandom_range(0, CSR_PRS_WORDS - 1));
+      csr_read(side, csr_prs_addr(entry, word), previous);
+      value = $urandom;
+      if (word == 0) value[13:8] = 6'($urandom_range(1, CSR_LEN_BASE_MAX));
+      csr_write(side, csr_prs_addr(entry, word), value, 1'b1, "parser table while the link is up");
+      csr_expect(side, csr_prs_addr(entry, word), '1, previous, "parser table after a refused write");
+    end
+  end
+  queue_random_reads(0, 30, 15, 16);
+  queue_random_reads(1, 30, 15, 16);
+  drain(DRAIN_TIMEOUT);
+
+  // Link DOWN: both status bits, clears, counters cleared by any write
+  link_down_both();
+  for (int side = 0; side < SIDES; side++) begin
+    csr_check_w1c(side, IRQ_BIT_LINK_UP | IRQ_BIT_LINK_DOWN);
+    csr_read(side, REG_COUNTERS, value);
+    if (value == 0) tb_fail($sformatf("side %s counted no flit sent", side_name(side)));
+    for (int i = 0; i < int'(COUNTERS); i++) begin
+      csr_write(side, 12'(int'(REG_COUNTERS) + 4 * i), $urandom, 1'b0, counter_name(i));
+      csr_expect(side, 12'(int'(REG_COUNTERS) + 4 * i), '1, 32'h0, counter_name(i));
+    end
+  end
+
+  // Training timeout of one side whose peer stays DOWN
+  for (int side = 0; side < SIDES; side++) begin
+    csr_write(side, REG_TRAIN_TIMEOUT, 32'd3000, 1'b0, "TRAIN_TIMEOUT");
+    if (side == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+    else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+    start = cycle;
+    do begin
+      repeat (64) @(posedge clk);
+      csr_read(side, REG_IRQ_STATUS, value);
+      if (cycle - start > 40_000) begin
+        tb_fail($sformatf("side %s: no TRAIN_TIMEOUT status 40000 cycles after link-up alone",
+                          side_name(side)));
+      end
+    end while (value == 0);
+    if (side == 0) firmware_a.wait_state(URA_LINK_DOWN, 1000);
+    else firmware_b.wait_state(URA_LINK_DOWN, 1000);
+    $display("side %s: training timeout after about %0d cycles", side_name(side), cycle - start);
+    csr_check_w1c(side, IRQ_BIT_TRAIN_TIMEOUT);
+    csr_write(side, REG_TRAIN_TIMEOUT, 32'h0010_0000, 1'b0, "TRAIN_TIMEOUT");
+  end
+
+  // The link still comes up and carries traffic
+  link_up_both(URA_FEC_SSC3);
+  queue_random_reads(0, 30, 15, 16);
+  queue_random_reads(1, 30, 15, 16);
+  drain(DRAIN_TIMEOUT);
+endtask
+
+// Counters and interrupts -------------------------------------------------------
+
+function automatic logic [11:0] csr_counter_addr(int index);
+  return 12'(int'(REG_COUNTERS) + 4 * index);
+endfunction
+
+function automatic logic [11:0] csr_drop_addr(int index);
+  return 12'(int'(CSR_DROPS) + 4 * index);
+endfunction
+
+function automatic string csr_drop_name(int index);
+  case (index)
+    CSR_STRM_IN_DROPS: return "STRM_IN_DROPS";
+    CSR_STRM_OUT_DROPS: return "STRM_OUT_DROPS";
+    CSR_STRM_TRUNC: return "STRM_TRUNC";
+    default: return "MSG_DROPS";
+  endcase
+endfunction
+
+task automatic csr_clear_counters();
+  for (int side = 0; side < SIDES; side++) begin
+    for (int i = 0; i < int'(COUNTERS); i++) csr_write(side, csr_counter_addr(i), 32'h0, 1'b0, "counter");
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      csr_write(side, 12'(int'(CSR_LANE_CORR) + 4 * l), 32'h0, 1'b0, "LANE_CORR");
+    end
+    for (int i = 0; i < CSR_DROP_COUNTERS; i++) csr_write(side, csr_drop_addr(i), 32'h0, 1'b0, "drop counter");
+  end
+endtask
+
+task automatic csr_expect_counter(int side, int index, longint unsigned expected);
+  csr_expect(side, csr_counter_addr(index), '1, 32'(expected), counter_name(index));
+endtask
+
+task automatic csr_expect_drops(int side, longint unsigned strm_in, longint unsigned strm_out,
+                                longint unsigned trunc, longint unsigned msgs);
+  longint unsigned expected[CSR_DROP_COUNTERS];
+  expected = '{strm_in, strm_out, trunc, msgs};
+  for (int i = 0; i < CSR_DROP_COUNTERS; i++) begin
+    csr_expect(side, csr_drop_addr(i), '1, 32'(expected[i]), csr_drop_name(i));
+  end
+endtask
+
+function automatic longint unsigned channel_aimed(int dir);
+  return (dir == 0) ? channel_ab.aimed_flits : channel_ba.aimed_flits;
+endfunction
+
+// Single-symbol errors on any flit type of one direction, each byte in its own way
+task automatic count_corrections(int dir, int flits, int bytes[$]);
+  int rx;
+  int way_hit[URA_FEC_WAYS];
+  bit word_hit[URA_NUM_LANES];
+  longint unsigned start;
+  rx = 1 - dir;
+  csr_clear_counters();
+  if (dir == 0) channel_ab.clear_damage();
+  else channel_ba.clear_damage();
+  aim_channel(dir, 0, 4'b1111, -1, 0, 3, flits, bytes);
+  start = cycle;
+  while (channel_aimed(dir) < longint'(flits)) begin
+    if (cycle - start > 100_000) begin
+      tb_fail($sformatf("only %0d of %0d flits damaged %s->%s", channel_aimed(dir), flits,
+                        side_name(dir), side_name(rx)));
+    end
+    @(posedge clk);
+  end
+  aims_off();
+  repeat (200) @(posedge clk);
+
+  // At 16 lanes with no repair flit word j travels on physical lane j
+  foreach (way_hit[w]) way_hit[w] = 0;
+  foreach (word_hit[l]) word_hit[l] = 0;
+  foreach (bytes[i]) begin
+    way_hit[bytes[i]%URA_FEC_WAYS]++;
+    word_hit[bytes[i]/4] = 1;
+  end
+  for (int w = 0; w < URA_FEC_WAYS; w++) begin
+    if (way_hit[w] > 1) tb_fail("correction stimulus puts two bytes in one way");
+    csr_expect_counter(rx, CNT_FEC_CORR_WAY0 + w, (way_hit[w] != 0) ? longint'(flits) : 0);
+    csr_expect_counter(dir, CNT_FEC_CORR_WAY0 + w, 0);
+  end
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    csr_expect(rx, 12'(int'(CSR_LANE_CORR) + 4 * l), '1,
+               (l < URA_NUM_LANES && word_hit[l % URA_NUM_LANES]) ? 32'(flits) : 32'h0,
+               $sformatf("LANE_CORR[%0d]", l));
+    csr_expect(dir, 12'(int'(CSR_LANE_CORR) + 4 * l), '1, 32'h0, $sformatf("LANE_CORR[%0d]", l));
+  end
+  for (int side = 0; side < SIDES; side++) begin
+    csr_expect_counter(side, CNT_FEC_UNCORR, 0);
+    csr_expect_counter(side, CNT_CRC_ERR, 0);
+    csr_expect_counter(side, CNT_NAK_SENT, 0);
+    csr_expect_counter(side, CNT_REPLAYS, 0);
+  end
+  $display("%s->%s: %0d flits with bytes %p corrected and counted", side_name(dir), side_name(rx),
+           flits, bytes);
+endtask
+
+// One DATA flit lost at a time, each replayed before the next
+task automatic count_lost_data(int dir, int flits, int bytes[$], bit fec_detects);
+  int rx;
+  logic [31:0] crc_errors;
+  rx = 1 - dir;
+  csr_clear_counters();
+  for (int k = 0; k < flits; k++) begin
+    aim_channel(dir, 0, AIM_DATA, -1, 0, 1, 1, bytes);
+    queue_read(dir, make_read(int'(BURST_INCR), 0, 4, -1));
+    drain(DRAIN_TIMEOUT);
+    aims_off();
+  end
+  if (fec_detects) begin
+    csr_expect_counter(rx, CNT_FEC_UNCORR, longint'(flits));
+
+    // The spec leaves open whether a flit dropped for FEC also counts as a CRC failure
+    csr_read(rx, csr_counter_addr(CNT_CRC_ERR), crc_errors);
+    if (crc_errors != 0 && crc_errors != 32'(flits)) begin
+      tb_fail($sformatf("side %s CRC_ERR %0d after %0d uncorrectable flits", side_name(rx),
+                        crc_errors, flits));
+    end
+    $display("side %s: %0d uncorrectable flits counted, CRC_ERR %0d", side_name(rx), flits,
+             crc_errors);
+  end else begin
+    csr_expect_counter(rx, CNT_CRC_ERR, longint'(flits));
+    csr_expect_counter(rx, CNT_FEC_UNCORR, 0);
+  end
+  for (int w = 0; w < URA_FEC_WAYS; w++) csr_expect_counter(rx, CNT_FEC_CORR_WAY0 + w, 0);
+  csr_expect_counter(rx, CNT_NAK_SENT, longint'(flits));
+  csr_expect_counter(rx, CSR_SEQ_GAPS, 0);
+  csr_expect_counter(rx, CSR_DUP_DROPS, 0);
+  csr_expect_counter(dir, CNT_NAK_RCVD, longint'(flits));
+  csr_expect_counter(dir, CNT_REPLAYS, longint'(flits));
+  csr_expect_counter(dir, CNT_ACK_TIMEOUTS, 0);
+  for (int i = CNT_CRC_ERR; i <= CNT_NAK_SENT; i++) csr_expect_counter(dir, i, 0);
+  csr_expect_counter(rx, CNT_NAK_RCVD, 0);
+  csr_expect_counter(rx, CNT_REPLAYS, 0);
+endtask
+
+// Error values of FF in four symbols of way 0 whose powers of alpha sum to zero
+// leave both syndromes zero, so only the CRC sees the damage
+function automatic void crc_only_bytes(output int bytes[$]);
+  logic [7:0] sum;
+  bytes = '{9, 15, 48, 51};
+  sum = 8'h00;
+  foreach (bytes[i]) begin
+    if (bytes[i] % URA_FEC_WAYS != 0) tb_fail("CRC-only stimulus leaves way 0");
+    sum ^= gf_pow(bytes[i] / URA_FEC_WAYS);
+  end
+  if (sum != 8'h00) tb_fail($sformatf("CRC-only stimulus has syndrome S1 %02x", sum));
+endfunction
+
+task automatic csr_all_irq(logic [31:0] enable, logic [31:0] status_expected[SIDES], string label);
+  for (int side = 0; side < SIDES; side++) begin
+    csr_write(side, REG_IRQ_ENABLE, enable, 1'b0, "IRQ_ENABLE");
+    csr_expect(side, REG_IRQ_STATUS, '1, status_expected[side], {"IRQ_STATUS ", label});
+    csr_expect_irq(side, status_expected[side], enable, label);
+  end
+endtask
+
+task automatic test_csr_counters();
+  int bytes[$];
+  logic [31:0] status[SIDES];
+  longint unsigned start, beats_before[SIDES], beats_taken[SIDES], packets_before;
+  int messages_down[SIDES];
+  errors_expected = 1;
+  for (int side = 0; side < SIDES; side++) csr_check_w1c(side, IRQ_BIT_LINK_UP);
+
+  // Corrected symbols, by way and by lane
+  bytes = '{30, 31, 32};
+  count_corrections(0, 40, bytes);
+  bytes = '{3, 7, 62};
+  count_corrections(1, 25, bytes);
+  bytes = '{52};
+  count_corrections(0, 10, bytes);
+
+  // Lost DATA flits: uncorrectable, then caught by the CRC only
+  bytes = '{20, 23};
+  count_lost_data(0, 6, bytes, 1);
+  count_lost_data(1, 5, bytes, 1);
+  crc_only_bytes(bytes);
+  count_lost_data(0, 5, bytes, 0);
+  count_lost_data(1, 6, bytes, 0);
+
+  // None of these errors sets a status bit
+  status = '{32'h0, 32'h0};
+  csr_all_irq(IRQ_ALL_BITS, status, "after link errors");
+
+  // Stream packet open at sink B when the link goes DOWN
+  csr_clear_counters();
+  sink_b.stall_percent = 100;
+  queue_packets(0, 1, 1500, 1500);
+  start = cycle;
+  while (!(m_axis_tvalid_b && source_a.idle())) begin
+    if (cycle - start > 50_000) tb_fail("the packet never reached stream output B");
+    @(posedge clk);
+  end
+  repeat (2000) @(posedge clk);
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.traffic_link_lost();
+  firmware_a.ura_link_down();
+  fork
+    firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+    firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+  join
+  packets_before = model.packets_done[0];
+  sink_b.stall_percent = 0;
+  start = cycle;
+  while (model.packets_done[0] == packets_before || model.sink_open[1]) begin
+    if (cycle - start > 10_000) tb_fail("stream output B never closed the open packet");
+    @(posedge clk);
+  end
+  repeat (50) @(posedge clk);
+  csr_expect_drops(0, 0, 0, 0, 0);
+  csr_expect_drops(1, 0, 1, 1, 0);
+  status = '{IRQ_BIT_LINK_DOWN, IRQ_BIT_LINK_DOWN};
+  csr_all_irq(IRQ_BIT_LINK_DOWN, status, "after the link-down");
+
+  // Transfers taken while DOWN are dropped and counted
+  set_link_down_knobs(0, 1);
+  set_link_down_knobs(1, 1);
+  beats_before = '{source_a.beats_sent, source_b.beats_sent};
+  messages_down = '{int'($urandom_range(1, 8)), int'($urandom_range(1, 8))};
+  for (int side = 0; side < SIDES; side++) begin
+    queue_packets(side, int'($urandom_range(1, 4)), 1, 400);
+    queue_messages(side, messages_down[side]);
+  end
+  start = cycle;
+  while (!all_idle()) begin
+    if (cycle - start > 50_000) tb_fail("stream and message inputs stall while the link is DOWN");
+    @(posedge clk);
+  end
+  repeat (20) @(posedge clk);
+  beats_taken = '{source_a.beats_sent - beats_before[0], source_b.beats_sent - beats_before[1]};
+  $display("while DOWN: beats taken A %0d B %0d, messages A %0d B %0d", beats_taken[0],
+           beats_taken[1], messages_down[0], messages_down[1]);
+  csr_expect_drops(0, beats_taken[0], 0, 0, longint'(messages_down[0]));
+  csr_expect_drops(1, beats_taken[1], 1, 1, longint'(messages_down[1]));
+  for (int side = 0; side < SIDES; side++) csr_check_w1c(side, IRQ_BIT_LINK_DOWN);
+
+  // Protocol error: side B comes up with no table entry for messages
+  model.flush_wire();
+  model.flush_manager();
+  set_link_down_knobs(0, 0);
+  set_link_down_knobs(1, 0);
+  model.traffic_link_back();
+  fork
+    begin
+      firmware_a.program_default_table(URA_FEC_SSC3);
+      firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+    end
+    begin
+      firmware_b.program_default_table(URA_FEC_SSC3);
+      firmware_b.apb_write_ok(csr_prs_addr(int'(URA_SLOT_MSG), 0), 32'h0);
+      firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+    end
+  join
+  wait_active(URA_FEC_SSC3);
+  for (int side = 0; side < SIDES; side++) csr_check_w1c(side, IRQ_BIT_LINK_UP);
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.traffic_link_lost();
+  queue_messages(0, 1);
+  fork
+    firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+    firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+  join
+  start = cycle;
+  while (!all_idle()) begin
+    if (cycle - start > 20_000) tb_fail("the message never left input A");
+    @(posedge clk);
+  end
+  csr_expect_counter(1, CSR_PROTOCOL_ERRORS, 1);
+  csr_expect_counter(0, CSR_PROTOCOL_ERRORS, 0);
+  csr_check_w1c(1, IRQ_BIT_PROTOCOL_ERROR | IRQ_BIT_LINK_DOWN);
+  csr_check_w1c(0, IRQ_BIT_LINK_DOWN);
+
+  // Back up with the full table, traffic on every port
+  model.flush_wire();
+  model.flush_manager();
+  model.traffic_link_back();
+  csr_clear_counters();
+  link_up_both(URA_FEC_SSC3);
+  queue_all_traffic(0, 5);
+  queue_all_traffic(1, 5);
+  drain(DRAIN_TIMEOUT);
+endtask
+
+// Ports in reset and in the first cycle after it -----------------------------------
+
+localparam int RESET_PORTS = 17;
+
+bit reset_watch = 0;
+logic reset_last_a = 1'b1;
+logic reset_last_b = 1'b1;
+longint unsigned reset_edges_checked[SIDES] = '{0, 0};
+
+function automatic string reset_port_name(int index);
+  case (index)
+    0: return "s_axi_awready";
+    1: return "s_axi_wready";
+    2: return "s_axi_arready";
+    3: return "m_axi_rready";
+    4: return "m_axi_bready";
+    5: return "s_axis_tready";
+    6: return "msg_in_ready";
+    7: return "apb_pready in an access phase";
+    8: return "s_axi_bvalid";
+    9: return "s_axi_rvalid";
+    10: return "m_axi_awvalid";
+    11: return "m_axi_wvalid";
+    12: return "m_axi_arvalid";
+    13: return "m_axis_tvalid";
+    14: return "msg_out_valid";
+    15: return "irq";
+    default: return "a nonzero phy_tx_data word";
+  endcase
+endfunction
+
+function automatic void check_reset_ports(int side, logic in_reset,
+                                          logic [RESET_PORTS-1:0] active);
+  reset_edges_checked[side]++;
+  for (int i = 0; i < RESET_PORTS; i++) begin
+    if (active[i] !== 1'b0) begin
+      tb_fail($sformatf("side %s: %s (%b) %s", side_name(side), reset_port_name(i), active[i],
+                        in_reset ? "while rst_n is low" : "in the first cycle after reset"));
+    end
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (reset_watch && (!rst_n_a || !reset_last_a)) begin
+    check_reset_ports(0, !rst_n_a, {
+                      |phy_tx_data_a,
+                      irq_a,
+                      msg_out_valid_a,
+                      m_axis_tvalid_a,
+                      m_axi_arvalid_a,
+                      m_axi_wvalid_a,
+                      m_axi_awvalid_a,
+                      s_axi_rvalid_a,
+                      s_axi_bvalid_a,
+                      apb_psel_a && apb_penable_a && apb_pready_a,
+                      msg_in_ready_a,
+                      s_axis_tready_a,
+                      m_axi_bready_a,
+                      m_axi_rready_a,
+                      s_axi_arready_a,
+                      s_axi_wready_a,
+                      s_axi_awready_a
+                      });
+  end
+  if (reset_watch && (!rst_n_b || !reset_last_b)) begin
+    check_reset_ports(1, !rst_n_b, {
+                      |phy_tx_data_b,
+                      irq_b,
+                      msg_out_valid_b,
+                      m_axis_tvalid_b,
+                      m_axi_arvalid_b,
+                      m_axi_wvalid_b,
+                      m_axi_awvalid_b,
+                      s_axi_rvalid_b,
+                      s_axi_bvalid_b,
+                      apb_psel_b && apb_penable_b && apb_pready_b,
+                      msg_in_ready_b,
+                      s_axis_tready_b,
+                      m_axi_bready_b,
+                      m_axi_rready_b,
+                      s_axi_arready_b,
+                      s_axi_wready_b,
+                      s_axi_awready_b
+                      });
+  end
+  reset_last_a <= rst_n_a;
+  reset_last_b <= rst_n_b;
+end
+
+// Every input of one adapter offers a transfer, whatever its model drives
+task automatic offer_in_reset(int side, bit on);
+  if (side == 0 && on) begin
+    force s_axi_awvalid_a = 1'b1;
+    force s_axi_wvalid_a = 1'b1;
+    force s_axi_arvalid_a = 1'b1;
+    force s_axi_rready_a = 1'b1;
+    force s_axi_bready_a = 1'b1;
+    force m_axi_awready_a = 1'b1;
+    force m_axi_wready_a = 1'b1;
+    force m_axi_arready_a = 1'b1;
+    force m_axi_rvalid_a = 1'b1;
+    force m_axi_bvalid_a = 1'b1;
+    force s_axis_tvalid_a = 1'b1;
+    force m_axis_tready_a = 1'b1;
+    force msg_in_valid_a = 1'b1;
+    force msg_out_ready_a = 1'b1;
+  end else if (side == 0) begin
+    release s_axi_awvalid_a;
+    release s_axi_wvalid_a;
+    release s_axi_arvalid_a;
+    release s_axi_rready_a;
+    release s_axi_bready_a;
+    release m_axi_awready_a;
+    release m_axi_wready_a;
+    release m_axi_arready_a;
+    release m_axi_rvalid_a;
+    release m_axi_bvalid_a;
+    release s_axis_tvalid_a;
+    release m_axis_tready_a;
+    release msg_in_valid_a;
+    release msg_out_ready_a;
+  end else if (on) begin
+    force s_axi_awvalid_b = 1'b1;
+    force s_axi_wvalid_b = 1'b1;
+    force s_axi_arvalid_b = 1'b1;
+    force s_axi_rready_b = 1'b1;
+    force s_axi_bready_b = 1'b1;
+    force m_axi_awready_b = 1'b1;
+    force m_axi_wready_b = 1'b1;
+    force m_axi_arready_b = 1'b1;
+    force m_axi_rvalid_b = 1'b1;
+    force m_axi_bvalid_b = 1'b1;
+    force s_axis_tvalid_b = 1'b1;
+    force m_axis_tready_b = 1'b1;
+    force msg_in_valid_b = 1'b1;
+    force msg_out_ready_b = 1'b1;
+  end else begin
+    release s_axi_awvalid_b;
+    release s_axi_wvalid_b;
+    release s_axi_arvalid_b;
+    release s_axi_rready_b;
+    release s_axi_bready_b;
+    release m_axi_awready_b;
+    release m_axi_wready_b;
+    release m_axi_arready_b;
+    release m_axi_rvalid_b;
+    release m_axi_bvalid_b;
+    release s_axis_tvalid_b;
+    release m_axis_tready_b;
+    release msg_in_valid_b;
+    release msg_out_ready_b;
+  end
+endtask
+
+// One adapter held in reset with every port offered, then an access on every
+// input in the first cycle after it
+task automatic reset_with_offers(int victim);
+  int peer, exit_beats;
+  longint unsigned start, beats_before;
+  logic [31:0] apb_data;
+  bit apb_slverr, apb_done, offered;
+  peer = 1 - victim;
+  drain(DRAIN_TIMEOUT);
+  csr_clear_counters();
+  for (int side = 0; side < SIDES; side++) csr_write(side, REG_IRQ_STATUS, IRQ_ALL_BITS, 1'b0, "IRQ_STATUS");
+  beats_before = (victim == 0) ? source_a.beats_sent : source_b.beats_sent;
+
+  @(negedge clk);
+  if (victim == 0) rst_n_a = 1'b0;
+  else rst_n_b = 1'b0;
+  offer_in_reset(victim, 1);
+  if (victim == 0) firmware_a.hold_access(REG_ID);
+  else firmware_b.hold_access(REG_ID);
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.flush_side(victim);
+  model.traffic_link_lost();
+  repeat ($urandom_range(4, 40)) @(posedge clk);
+  if (victim == 0) begin
+    offered = s_axi_awvalid_a && s_axi_wvalid_a && s_axi_arvalid_a && s_axi_rready_a &&
+        s_axi_bready_a && m_axi_awready_a && m_axi_wready_a && m_axi_arready_a && m_axi_rvalid_a &&
+        m_axi_bvalid_a && s_axis_tvalid_a && m_axis_tready_a && msg_in_valid_a && msg_out_ready_a &&
+        apb_psel_a && apb_penable_a;
+  end else begin
+    offered = s_axi_awvalid_b && s_axi_wvalid_b && s_axi_arvalid_b && s_axi_rready_b &&
+        s_axi_bready_b && m_axi_awready_b && m_axi_wready_b && m_axi_arready_b && m_axi_rvalid_b &&
+        m_axi_bvalid_b && s_axis_tvalid_b && m_axis_tready_b && msg_in_valid_b && msg_out_ready_b &&
+        apb_psel_b && apb_penable_b;
+  end
+  if (!offered) tb_fail($sformatf("side %s: not every port offered a transfer during reset",
+                                 side_name(victim)));
+
+  // The offers end while reset is still low, and the models arm one access each
+  @(negedge clk);
+  offer_in_reset(victim, 0);
+  if (victim == 0) firmware_a.release_bus();
+  else firmware_b.release_bus();
+  set_link_down_knobs(victim, 1);
+  exit_beats = int'($urandom_range(1, 300));
+  if (victim == 0) begin
+    host_a.arm_exit_read(make_read(-1, -1, -1, -1));
+    host_a.arm_exit_write(make_write(-1, -1, -1, -1, STROBES_MIXED));
+    source_a.arm_exit_packet(exit_beats);
+    exit_beats = source_a.exit_beats.size();
+    messages_a.arm_exit_message();
+  end else begin
+    host_b.arm_exit_read(make_read(-1, -1, -1, -1));
+    host_b.arm_exit_write(make_write(-1, -1, -1, -1, STROBES_MIXED));
+    source_b.arm_exit_packet(exit_beats);
+    exit_beats = source_b.exit_beats.size();
+    messages_b.arm_exit_message();
+  end
+
+  // The APB setup phase falls in the first cycle after reset
+  apb_done = 0;
+  fork
+    begin
+      if (victim == 0) firmware_a.apb_access(REG_ID, 1'b0, '0, apb_data, apb_slverr);
+      else firmware_b.apb_access(REG_ID, 1'b0, '0, apb_data, apb_slverr);
+      apb_done = 1;
+    end
+  join_none
+  @(negedge clk);
+  if (victim == 0) rst_n_a = 1'b1;
+  else rst_n_b = 1'b1;
+  @(posedge clk);
+  #1ps;
+  if (victim == 0) begin
+    offered = s_axi_arvalid_a && s_axi_awvalid_a && s_axi_wvalid_a && s_axis_tvalid_a &&
+        msg_in_valid_a && apb_psel_a;
+  end else begin
+    offered = s_axi_arvalid_b && s_axi_awvalid_b && s_axi_wvalid_b && s_axis_tvalid_b &&
+        msg_in_valid_b && apb_psel_b;
+  end
+  if (!offered) tb_fail($sformatf("side %s: not every input offered an access in the first cycle after reset",
+                                 side_name(victim)));
+
+  // Everything offered then is taken later and completed as the link is DOWN
+  start = cycle;
+  while (!apb_done) begin
+    if (cycle - start > 100) tb_fail("the APB read of the first cycle never completed");
+    @(posedge clk);
+  end
+  if (apb_slverr || apb_data != ID_VALUE) begin
+    tb_fail($sformatf("side %s: APB read of ID in the first cycle after reset gave %08x, PSLVERR %0d",
+                      side_name(victim), apb_data, apb_slverr));
+  end
+  if (peer == 0) firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+  else firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+  start = cycle;
+  while (!all_idle()) begin
+    if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+      tb_fail($sformatf("after the reset of side %s: reads A %0d B %0d, writes A %0d B %0d outstanding",
+                        side_name(victim), model.host_outstanding(0), model.host_outstanding(1),
+                        model.host_writes_outstanding(0), model.host_writes_outstanding(1)));
+    end
+    @(posedge clk);
+  end
+  repeat (20) @(posedge clk);
+  if (((victim == 0) ? source_a.beats_sent : source_b.beats_sent) - beats_before != longint'(exit_beats)) begin
+    tb_fail($sformatf("stream input %s took %0d beats, the first-cycle packet has %0d", side_name(victim),
+                      ((victim == 0) ? source_a.beats_sent : source_b.beats_sent) - beats_before, exit_beats));
+  end
+  csr_expect_drops(victim, longint'(exit_beats), 0, 0, 1);
+  csr_expect_drops(peer, 0, 0, 0, 0);
+  $display("side %s: first-cycle read and write completed, %0d stream beats and one message dropped",
+           side_name(victim), exit_beats);
+
+  // Back up, with every kind of traffic both ways
+  model.flush_wire();
+  model.flush_manager();
+  set_link_down_knobs(victim, 0);
+  model.traffic_link_back();
+  csr_write(peer, REG_IRQ_STATUS, IRQ_ALL_BITS, 1'b0, "IRQ_STATUS");
+  link_up_both(URA_FEC_SSC3);
+  queue_all_traffic(0, 4);
+  queue_all_traffic(1, 4);
+  drain(DRAIN_TIMEOUT);
+endtask
+
+task automatic test_reset_first_cycle();
+  int first;
+  first = int'($urandom_range(0, 1));
+  reset_with_offers(first);
+  reset_with_offers(1 - first);
+  if (reset_edges_checked[0] < 15 || reset_edges_checked[1] < 15) begin
+    tb_fail($sformatf("ports checked at only %0d and %0d reset edges", reset_edges_checked[0],
+                      reset_edges_checked[1]));
+  end
+  $display("ports checked at %0d reset edges of A and %0d of B", reset_edges_checked[0],
+           reset_edges_checked[1]);
+endtask
+
+
 // Test selection for this group
 function automatic bit basic_has(string name);
   return name inside {"read_single", "read_burst_lengths", "read_burst_types", "read_many_ids",
@@ -952,7 +1917,7 @@ function automatic bit basic_has(string name);
                       "lane_skew", "reset_mid_traffic", "latency", "ber_1e5", "fec_off_reads",
                       "nak_oldest_wrap", "corrupt_null_nak", "replay_timeout",
                       "nak_during_replay", "ack_wrap_one_way", "fresh_start_reset",
-                      "marker_lookalike"};
+                      "marker_lookalike", "csr_access", "csr_counters", "reset_first_cycle"};
 endfunction
 
 function automatic void basic_setup(string name);
@@ -964,6 +1929,8 @@ function automatic void basic_setup(string name);
   if (name inside {"lane_skew", "reset_mid_traffic", "ber_1e5", "fresh_start_reset"}) begin
     watchdog_limit = 4_000_000;
   end
+  if (name == "csr_access") custom_link_up = 1;
+  if (name == "reset_first_cycle") reset_watch = 1;
   if (name == "fec_off_reads") begin
     first_fec = URA_FEC_NONE;
     credit_interval_setting = int'($urandom_range(4, 31));
@@ -989,3 +1956,6 @@ endfunction
 `URA_TEST(ack_wrap_one_way)
 `URA_TEST(fresh_start_reset)
 `URA_TEST(marker_lookalike)
+`URA_TEST(csr_access)
+`URA_TEST(csr_counters)
+`URA_TEST(reset_first_cycle)

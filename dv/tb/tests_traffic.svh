@@ -259,8 +259,9 @@ task automatic test_all_traffic();
 endtask
 
 // Reset of one adapter with its own host, memory, stream and message models,
-// and an access on every port in the first cycle after the reset ends
-task automatic reset_one_side(int victim);
+// and an access on every port in the first cycle after the reset ends. The
+// peer must go DOWN and finish everything outstanding.
+task automatic reset_side_now(int victim);
   int peer;
   longint unsigned start;
   logic [URA_APB_DATA_BITS-1:0] irq_status;
@@ -268,10 +269,6 @@ task automatic reset_one_side(int victim);
   longint unsigned slverr_before;
 
   peer = 1 - victim;
-  queue_all_traffic(0, 40);
-  queue_all_traffic(1, 40);
-  repeat ($urandom_range(400, 1500)) @(posedge clk);
-
   @(negedge clk);
   if (victim == 0) rst_n_a = 1'b0;
   else rst_n_b = 1'b0;
@@ -353,6 +350,15 @@ task automatic reset_one_side(int victim);
     tb_fail($sformatf("sink %s left inside a packet after the link went DOWN", side_name(peer)));
   end
   traffic_summary();
+endtask
+
+task automatic reset_one_side(int victim);
+  int peer;
+  peer = 1 - victim;
+  queue_all_traffic(0, 40);
+  queue_all_traffic(1, 40);
+  repeat ($urandom_range(400, 1500)) @(posedge clk);
+  reset_side_now(victim);
 
   // Back up, with every kind of traffic both ways
   model.flush_wire();
@@ -379,13 +385,75 @@ task automatic test_reset_each_side_all_traffic();
   traffic_summary();
 endtask
 
-// Link DOWN by firmware of one side with transfers outstanding on every port
-task automatic test_down_all_ports();
-  int requester;
+// Link DOWN by firmware of one side. Outstanding AXI transfers end with
+// SLVERR, and new ones while DOWN end with SLVERR or are dropped.
+task automatic down_from_side(int requester);
   longint unsigned start;
   int reads_out[SIDES], writes_out[SIDES];
   longint unsigned slverr_before[SIDES], truncated_before;
   bit sink_was_open[SIDES];
+
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.traffic_link_lost();
+  drop_all_commands(0);
+  drop_all_commands(1);
+  truncated_before = model.packets_truncated[0] + model.packets_truncated[1];
+  for (int s = 0; s < SIDES; s++) begin
+    reads_out[s] = model.host_outstanding(s);
+    writes_out[s] = model.host_writes_outstanding(s);
+    slverr_before[s] = model.slverr_reads[s] + model.slverr_writes[s];
+    sink_was_open[s] = model.sink_open[s];
+  end
+  $display("link DOWN from side %s with reads A %0d B %0d, writes A %0d B %0d outstanding",
+           side_name(requester), reads_out[0], reads_out[1], writes_out[0], writes_out[1]);
+  if (requester == 0) firmware_a.ura_link_down();
+  else firmware_b.ura_link_down();
+  fork
+    begin
+      firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+      model.okay_deadline[0] = cycle + 2;
+    end
+    begin
+      firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+      model.okay_deadline[1] = cycle + 2;
+    end
+  join
+
+  // New transfers while DOWN: AXI completes with SLVERR, stream and messages are dropped
+  set_link_down_knobs(0, 1);
+  set_link_down_knobs(1, 1);
+  queue_all_traffic(0, 3);
+  queue_all_traffic(1, 3);
+  start = cycle;
+  while (!all_idle()) begin
+    if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+      tb_fail($sformatf(
+              "with the link DOWN: reads outstanding A %0d B %0d, writes A %0d B %0d, sink A %0d B %0d, memory A %0d B %0d",
+              model.host_outstanding(0), model.host_outstanding(1),
+              model.host_writes_outstanding(0), model.host_writes_outstanding(1),
+              model.sink_open[0], model.sink_open[1], memory_a.idle(), memory_b.idle()));
+    end
+    @(posedge clk);
+  end
+  for (int s = 0; s < SIDES; s++) begin
+    if (reads_out[s] + writes_out[s] > 0 &&
+        model.slverr_reads[s] + model.slverr_writes[s] == slverr_before[s]) begin
+      tb_fail($sformatf("host %s had transfers outstanding at DOWN and saw no SLVERR",
+                        side_name(s)));
+    end
+  end
+  if (model.packets_truncated[0] + model.packets_truncated[1] == truncated_before &&
+      (sink_was_open[0] || sink_was_open[1])) begin
+    $display("note: no packet reached a sink truncated, the open packets ended before DOWN");
+  end
+  traffic_summary();
+endtask
+
+// Link DOWN by firmware of one side with transfers outstanding on every port
+task automatic test_down_all_ports();
+  int requester;
+  longint unsigned start;
 
   set_backpressure(10, 30, 20);
   set_write_backpressure(10, 30, 20);
@@ -406,61 +474,7 @@ task automatic test_down_all_ports();
     end
     repeat ($urandom_range(0, 30)) @(posedge clk);
 
-    monitor_ab.stop();
-    monitor_ba.stop();
-    model.traffic_link_lost();
-    drop_all_commands(0);
-    drop_all_commands(1);
-    truncated_before = model.packets_truncated[0] + model.packets_truncated[1];
-    for (int s = 0; s < SIDES; s++) begin
-      reads_out[s] = model.host_outstanding(s);
-      writes_out[s] = model.host_writes_outstanding(s);
-      slverr_before[s] = model.slverr_reads[s] + model.slverr_writes[s];
-      sink_was_open[s] = model.sink_open[s];
-    end
-    $display("link DOWN from side %s with reads A %0d B %0d, writes A %0d B %0d outstanding",
-             side_name(requester), reads_out[0], reads_out[1], writes_out[0], writes_out[1]);
-    if (requester == 0) firmware_a.ura_link_down();
-    else firmware_b.ura_link_down();
-    fork
-      begin
-        firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
-        model.okay_deadline[0] = cycle + 2;
-      end
-      begin
-        firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
-        model.okay_deadline[1] = cycle + 2;
-      end
-    join
-
-    // New transfers while DOWN: AXI completes with SLVERR, stream and messages are dropped
-    set_link_down_knobs(0, 1);
-    set_link_down_knobs(1, 1);
-    queue_all_traffic(0, 3);
-    queue_all_traffic(1, 3);
-    start = cycle;
-    while (!all_idle()) begin
-      if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
-        tb_fail($sformatf(
-                "with the link DOWN: reads outstanding A %0d B %0d, writes A %0d B %0d, sink A %0d B %0d, memory A %0d B %0d",
-                model.host_outstanding(0), model.host_outstanding(1),
-                model.host_writes_outstanding(0), model.host_writes_outstanding(1),
-                model.sink_open[0], model.sink_open[1], memory_a.idle(), memory_b.idle()));
-      end
-      @(posedge clk);
-    end
-    for (int s = 0; s < SIDES; s++) begin
-      if (reads_out[s] + writes_out[s] > 0 &&
-          model.slverr_reads[s] + model.slverr_writes[s] == slverr_before[s]) begin
-        tb_fail($sformatf("host %s had transfers outstanding at DOWN and saw no SLVERR",
-                          side_name(s)));
-      end
-    end
-    if (model.packets_truncated[0] + model.packets_truncated[1] == truncated_before &&
-        (sink_was_open[0] || sink_was_open[1])) begin
-      $display("note: no packet reached a sink truncated, the open packets ended before DOWN");
-    end
-    traffic_summary();
+    down_from_side(requester);
 
     // Back up
     model.okay_deadline[0] = '1;
@@ -556,6 +570,161 @@ task automatic test_write_orphan_down();
   traffic_summary();
 endtask
 
+// Mixed soak ------------------------------------------------------------------
+
+localparam int SOAK_PHASE_MIN = 4_000;
+localparam int SOAK_PHASE_MAX = 12_000;
+localparam int SOAK_ROUNDS = 4;
+localparam int SOAK_EVENT_LANE = 0;
+localparam int SOAK_EVENT_DOWN = 1;
+localparam int SOAK_EVENT_RESET = 2;
+
+bit soak_feeding = 0;
+bit soak_bursts = 0;
+longint unsigned soak_burst_count = 0;
+
+// Tops up every port of both sides while soak_feeding is set
+task automatic soak_feed();
+  forever begin
+    if (soak_feeding) begin
+      if (host_a.commands.size() < 8) queue_random_reads(0, 8, 31, 32);
+      if (host_b.commands.size() < 8) queue_random_reads(1, 8, 31, 32);
+      if (host_a.write_commands.size() < 8) queue_random_writes(0, 8, 31, 32, STROBES_MIXED, 4);
+      if (host_b.write_commands.size() < 8) queue_random_writes(1, 8, 31, 32, STROBES_MIXED, 4);
+      if (source_a.beats.size() < 64) queue_packets(0, 2, 1, 2000);
+      if (source_b.beats.size() < 64) queue_packets(1, 2, 1, 2000);
+      if (messages_a.messages.size() < 8) queue_messages(0, 8);
+      if (messages_b.messages.size() < 8) queue_messages(1, 8);
+    end
+    repeat (32) @(posedge clk);
+  end
+endtask
+
+// Inverts one lane in use for one to four beats, now and then, while soak_bursts is set
+task automatic soak_burst_errors();
+  int lanes[$];
+  int dir;
+  forever begin
+    repeat ($urandom_range(500, 3000)) @(posedge clk);
+    if (soak_bursts) begin
+      dir = int'($urandom_range(0, 1));
+      used_lanes(dir, lanes);
+      lanes.shuffle();
+      if (dir == 0) channel_ab.start_burst(lanes[0], int'($urandom_range(1, 4)));
+      else channel_ba.start_burst(lanes[0], int'($urandom_range(1, 4)));
+      soak_burst_count++;
+    end
+  end
+endtask
+
+// Fresh link-up after a DOWN or a reset, with the failed lanes healed and the
+// spares swapped between none and some
+task automatic soak_relink();
+  logic [1:0] spares;
+  spares = (lane_spares == 2'b00) ? 2'($urandom_range(1, 3)) : 2'b00;
+  model.okay_deadline[0] = '1;
+  model.okay_deadline[1] = '1;
+  model.flush_wire();
+  model.flush_manager();
+  set_link_down_knobs(0, 0);
+  set_link_down_knobs(1, 0);
+  model.traffic_link_back();
+  heal_all();
+  lanes_bring_up(16, spares, URA_FEC_SSC3);
+endtask
+
+function automatic string soak_event_name(int event_kind);
+  case (event_kind)
+    SOAK_EVENT_LANE: return "lane failure";
+    SOAK_EVENT_DOWN: return "link DOWN";
+    default: return "reset of one side";
+  endcase
+endfunction
+
+task automatic soak_event(int event_kind);
+  int side;
+  side = int'($urandom_range(0, 1));
+  case (event_kind)
+    SOAK_EVENT_LANE: begin
+      soak_bursts = 0;
+      fail_random_lanes(side, 1);
+      wait_recovered($sformatf("%s->%s lane failure with spare mask %b", side_name(side),
+                               side_name(1 - side), lane_spares), 0);
+      check_recoveries();
+      recoveries_expected = 0;
+    end
+    SOAK_EVENT_DOWN: begin
+      soak_feeding = 0;
+      soak_bursts = 0;
+      down_from_side(side);
+      soak_relink();
+    end
+    default: begin
+      soak_feeding = 0;
+      soak_bursts = 0;
+      reset_side_now(side);
+      soak_relink();
+    end
+  endcase
+  soak_feeding = 1;
+  soak_bursts = 1;
+endtask
+
+// Every kind of traffic both ways under random bit errors and bursts. Each
+// round has a lane failure, a link DOWN and a reset of one side in random
+// order, and the spares decide whether a failure is repaired or degrades.
+task automatic test_soak_mixed();
+  int events[$];
+  logic [1:0] spares[4] = '{2'b00, 2'b01, 2'b10, 2'b11};
+  errors_expected = 1;
+  set_backpressure(int'($urandom_range(0, 30)), int'($urandom_range(0, 30)),
+                   int'($urandom_range(0, 20)));
+  set_write_backpressure(int'($urandom_range(0, 30)), int'($urandom_range(0, 30)),
+                         int'($urandom_range(0, 20)));
+  set_stream_backpressure(int'($urandom_range(0, 30)), int'($urandom_range(0, 30)));
+  set_message_backpressure(int'($urandom_range(0, 40)), int'($urandom_range(0, 40)));
+  lanes_bring_up(16, spares[$urandom_range(0, 3)], URA_FEC_SSC3);
+  channel_ab.clear_damage();
+  channel_ba.clear_damage();
+  channel_ab.start_random_errors(1e-5);
+  channel_ba.start_random_errors(1e-5);
+  soak_feeding = 1;
+  soak_bursts = 1;
+  fork
+    soak_feed();
+    soak_burst_errors();
+  join_none
+
+  for (int round = 0; round < SOAK_ROUNDS; round++) begin
+    int round_events[$];
+    round_events = '{SOAK_EVENT_LANE, SOAK_EVENT_DOWN, SOAK_EVENT_RESET};
+    round_events.shuffle();
+    events = {events, round_events};
+  end
+  foreach (events[i]) begin
+    repeat ($urandom_range(SOAK_PHASE_MIN, SOAK_PHASE_MAX)) @(posedge clk);
+    $display("cycle %0d: soak event %0d of %0d, %s", cycle, i + 1, events.size(),
+             soak_event_name(events[i]));
+    soak_event(events[i]);
+  end
+  repeat ($urandom_range(SOAK_PHASE_MIN, SOAK_PHASE_MAX)) @(posedge clk);
+
+  // Drain with the errors still on, then a clean end
+  soak_feeding = 0;
+  soak_bursts = 0;
+  drain(DRAIN_TIMEOUT);
+  channel_ab.stop_random_errors();
+  channel_ba.stop_random_errors();
+  repeat (200) @(posedge clk);
+  if (!all_idle()) tb_fail("ports busy after the soak drained");
+  check_lanes_status("soak end");
+  check_recoveries();
+  $display("soak: damaged flits A->B %0d B->A %0d, uncorrectable A->B %0d B->A %0d, bursts %0d",
+           channel_ab.damaged_flits, channel_ba.damaged_flits, channel_ab.uncorrectable_flits,
+           channel_ba.uncorrectable_flits, soak_burst_count);
+  traffic_summary();
+endtask
+
 // Goodput -----------------------------------------------------------------------
 
 bit goodput_feeding;
@@ -646,6 +815,9 @@ task automatic test_stream_goodput_4();
 endtask
 
 // Latency -----------------------------------------------------------------------
+
+localparam int SECOND_SLOT_PAIRS = 4;
+localparam int SECOND_SLOT_PROBES = 64;
 
 // One probe: the near port's valid cycle, the far port's valid cycle, and
 // the flit that carried the slot
@@ -861,13 +1033,22 @@ task automatic test_latency_all_kinds();
     end
   end
 
-  // Second slot of a flit: an AR and a message offered together, with a flit
-  // slot every other cycle so that both fit one flit
-  set_rate(2);
-  for (int probe = 0; probe < 6; probe++) begin
-    int side;
+  // Second slot of a flit: an AR and a message offered 0 to 3 cycles apart, in
+  // either order, with a flit slot every second or fourth cycle. The formatter
+  // takes the two from different ports, so only some offsets put them in one
+  // flit, and we probe until enough pairs did.
+  for (int probe = 0; probe < SECOND_SLOT_PROBES && second_slots < SECOND_SLOT_PAIRS; probe++) begin
+    int side, gap, divider;
+    bit message_first;
     int dummy_tx, rx_ar, rx_msg;
+    string first_kind;
     side = probe % 2;
+    message_first = 1'((probe / 2) % 2);
+    if (message_first) first_kind = "message";
+    else first_kind = "AR";
+    gap = (probe / 4) % 4;
+    divider = ((probe / 16) % 2 == 0) ? 2 : 4;
+    set_rate(divider);
     repeat ($urandom_range(100, 300)) @(posedge clk);
     arm_slot(side, int'(URA_CHAN_AR));
     arm_slot(side, int'(URA_CHAN_MSG));
@@ -891,35 +1072,42 @@ task automatic test_latency_all_kinds();
       messages_a.out_probe_armed = 1;
     end
     @(negedge clk);
-    queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
-    queue_messages(side, 1);
+    if (message_first) queue_messages(side, 1);
+    else queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
+    repeat (gap) @(negedge clk);
+    if (message_first) queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
+    else queue_messages(side, 1);
     drain(DRAIN_TIMEOUT);
     dummy_tx = 0;
     rx_ar = 0;
     rx_msg = 0;
     if (side == 0) begin
-      latency_probe("AR (rate 1.024)", 0, int'(URA_CHAN_AR), host_a.probe_cycle,
-                    memory_b.probe_cycle, 0, dummy_tx, rx_ar);
-      latency_probe("message (rate 1.024)", 0, int'(URA_CHAN_MSG), messages_a.probe_cycle,
-                    messages_b.out_probe_cycle, 0, dummy_tx, rx_msg);
+      latency_probe($sformatf("AR (rate divider %0d)", divider), 0, int'(URA_CHAN_AR),
+                    host_a.probe_cycle, memory_b.probe_cycle, 0, dummy_tx, rx_ar);
+      latency_probe($sformatf("message (rate divider %0d)", divider), 0, int'(URA_CHAN_MSG),
+                    messages_a.probe_cycle, messages_b.out_probe_cycle, 0, dummy_tx, rx_msg);
       host_a.probe_armed = 0;
       memory_b.probe_armed = 0;
       messages_a.probe_armed = 0;
       messages_b.out_probe_armed = 0;
     end else begin
-      latency_probe("AR (rate 1.024)", 1, int'(URA_CHAN_AR), host_b.probe_cycle,
-                    memory_a.probe_cycle, 0, dummy_tx, rx_ar);
-      latency_probe("message (rate 1.024)", 1, int'(URA_CHAN_MSG), messages_b.probe_cycle,
-                    messages_a.out_probe_cycle, 0, dummy_tx, rx_msg);
+      latency_probe($sformatf("AR (rate divider %0d)", divider), 1, int'(URA_CHAN_AR),
+                    host_b.probe_cycle, memory_a.probe_cycle, 0, dummy_tx, rx_ar);
+      latency_probe($sformatf("message (rate divider %0d)", divider), 1, int'(URA_CHAN_MSG),
+                    messages_b.probe_cycle, messages_a.out_probe_cycle, 0, dummy_tx, rx_msg);
       host_b.probe_armed = 0;
       memory_a.probe_armed = 0;
       messages_b.probe_armed = 0;
       messages_a.out_probe_armed = 0;
     end
     if (model.slot_beat[side][URA_CHAN_AR] == model.slot_beat[side][URA_CHAN_MSG]) begin
+      int second_rx;
       second_slots++;
-      if (rx_ar > worst_second_rx) worst_second_rx = rx_ar;
-      if (rx_msg > worst_second_rx) worst_second_rx = rx_msg;
+      second_rx = (model.slot_offset[side][URA_CHAN_MSG] > model.slot_offset[side][URA_CHAN_AR]) ?
+          rx_msg : rx_ar;
+      $display("latency pair %0d offered %0d cycles apart, %s first, shared a flit: second slot PHY to valid %0d cycles",
+               second_slots, gap, first_kind, second_rx);
+      if (second_rx > worst_second_rx) worst_second_rx = second_rx;
     end
     if (rx_ar > worst_rx) worst_rx = rx_ar;
     if (rx_msg > worst_rx) worst_rx = rx_msg;
@@ -927,9 +1115,15 @@ task automatic test_latency_all_kinds();
   set_rate(1);
   $display("latency worst: to PHY %0d cycles (target 6), PHY to valid %0d cycles (target 8), second slots %0d with worst %0d",
            worst_tx, worst_rx, second_slots, worst_second_rx);
-  if (second_slots == 0) tb_fail("no AR and message pair shared a flit");
   if (worst_tx > 6) tb_fail($sformatf("transmit latency %0d cycles, target 6", worst_tx));
   if (worst_rx > 8) tb_fail($sformatf("receive latency %0d cycles, target 8", worst_rx));
+  if (second_slots < SECOND_SLOT_PAIRS) begin
+    tb_fail($sformatf("only %0d of %0d probes put an AR and a message in one flit, %0d wanted",
+                      second_slots, SECOND_SLOT_PROBES, SECOND_SLOT_PAIRS));
+  end
+  if (worst_second_rx > 8) begin
+    tb_fail($sformatf("second slot receive latency %0d cycles, target 8", worst_second_rx));
+  end
 endtask
 
 // Test selection for this group
@@ -938,11 +1132,16 @@ function automatic bit traffic_has(string name);
                       "stream_random", "messages", "all_traffic",
                       "reset_each_side_all_traffic", "down_all_ports", "write_orphan_down",
                       "stream_goodput_16", "stream_goodput_8", "stream_goodput_4",
-                      "latency_all_kinds"};
+                      "latency_all_kinds", "soak_mixed"};
 endfunction
 
 function automatic void traffic_setup(string name);
-  if (name inside {"stream_goodput_16", "stream_goodput_8", "stream_goodput_4"}) begin
+  if (name == "soak_mixed") begin
+    watchdog_limit = 6_000_000;
+    custom_link_up = 1;
+    monitor_ab.exits_allowed = 1;
+    monitor_ba.exits_allowed = 1;
+  end else if (name inside {"stream_goodput_16", "stream_goodput_8", "stream_goodput_4"}) begin
     watchdog_limit = 20_000_000;
     custom_link_up = 1;
   end else begin
@@ -963,3 +1162,4 @@ endfunction
 `URA_TEST(stream_goodput_8)
 `URA_TEST(stream_goodput_4)
 `URA_TEST(latency_all_kinds)
+`URA_TEST(soak_mixed)

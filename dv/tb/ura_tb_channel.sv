@@ -295,20 +295,6 @@ module ura_tb_channel
     word_log.push_back(word);
   endfunction
 
-  // Nearly every lane carries a training, deskew or CONFIG word with a good
-  // check byte: the transmitter has left ACTIVE. Flit data can imitate such
-  // words on a few lanes, never on 16 at once with the spares.
-  function automatic bit protocol_beat();
-    int count;
-    count = 0;
-    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
-      if (tx_data[l][31:24] inside {TRAINING_TAG, DESKEW_TAG, CONFIG_TAG} &&
-          tx_data[l][7:0] == lane_crc8(tx_data[l]))
-        count++;
-    end
-    return count >= URA_NUM_LANES;
-  endfunction
-
   function automatic longint unsigned arrival_of(longint unsigned beat);
     if (arrival.exists(beat)) return arrival[beat];
     return 0;
@@ -434,7 +420,7 @@ module ura_tb_channel
         marker_beat = 1;
         period_beat = 0;
         if (!all_markers()) framed = 0;
-      end else if (protocol_beat()) begin
+      end else if (protocol_beat(tx_data)) begin
         framed = 0;
       end else begin
         flit_beat_now = 1;

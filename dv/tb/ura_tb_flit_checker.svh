@@ -309,14 +309,15 @@ class ura_tb_flit_checker;
     end
   endfunction
 
-  // New DATA_CREDIT flit m of a run. From flit 4 on it was opened after the
-  // last block was sent, so that block is the one it was due against, and a
-  // due block moves a count. Before CREDIT_INTERVAL flits only a quarter of a
-  // queue depth makes it due.
+  // New DATA_CREDIT flit m of a run. Up to four opened flits can wait behind
+  // a flit with a block, so from flit 5 on it was opened after the last block
+  // was sent, that block is the one it was due against, and a due block moves
+  // a count. Before CREDIT_INTERVAL flits only a quarter of a queue depth
+  // makes it due.
   function void check_block_due(ura_flit_t flit, int m);
     bit moved, grown;
     int step;
-    if (m < 4) return;
+    if (m < 5) return;
     moved = 0;
     grown = 0;
     for (int c = 0; c < URA_NUM_CHAN; c++) begin

@@ -116,6 +116,20 @@ module ura_tb_fw
     call_busy = 1'b0;
   endtask
 
+  // An access phase held on the bus with no wait for PREADY, for reset checks only
+  task automatic hold_access(input logic [URA_APB_ADDR_BITS-1:0] addr);
+    paddr = addr;
+    pwrite = 1'b0;
+    pwdata = '0;
+    psel = 1'b1;
+    penable = 1'b1;
+  endtask
+
+  task automatic release_bus();
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic apb_write(input logic [URA_APB_ADDR_BITS-1:0] addr,
                            input logic [URA_APB_DATA_BITS-1:0] data);
     logic [URA_APB_DATA_BITS-1:0] unused;

@@ -852,6 +852,15 @@ class ura_tb_model;
               "sink %s: packet %0d beat at byte %0d holds %0d bytes without tlast",
               side_name(side), packet.number, sink_byte[side], kept));
     end
+    // The beat that closes a packet cut by DOWN or reset holds one zero byte
+    if (last && kept == 1 && data[7:0] == 8'h00 && packet.optional &&
+        (sink_byte[side] >= packet.data.size() || packet.data[sink_byte[side]] != 8'h00)) begin
+      packets_truncated[dir]++;
+      packets_done[dir]++;
+      sink_open[side] = 0;
+      if (strm_sink[dir].size() != 0 && strm_sink[dir][0] == packet) void'(strm_sink[dir].pop_front());
+      return;
+    end
     for (int i = 0; i < kept; i++) begin
       if (sink_byte[side] + i >= packet.data.size()) begin
         tb_fail($sformatf(

@@ -127,20 +127,6 @@ module ura_tb_phy_mon
     return 1;
   endfunction
 
-  // Training, deskew or CONFIG words with good check bytes on 16 lanes or more:
-  // the transmitter has left ACTIVE for a recovery. Flit data never fills
-  // that many lanes with them, since unused spares carry zero.
-  function automatic bit protocol_beat();
-    int count;
-    count = 0;
-    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
-      if (tx_data[l][31:24] inside {TRAINING_TAG, DESKEW_TAG, CONFIG_TAG} &&
-          tx_data[l][7:0] == lane_crc8(tx_data[l]))
-        count++;
-    end
-    return count >= URA_NUM_LANES;
-  endfunction
-
   function automatic bit all_zero();
     for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
       if (tx_data[l] != '0) return 0;
@@ -196,7 +182,7 @@ module ura_tb_phy_mon
         MON_LOCKED: begin
           if (period_beat == marker_interval) begin
             // Marker beat, unless the transmitter has gone to training or DOWN
-            if (!all_markers() && (protocol_beat() || all_zero())) begin
+            if (!all_markers() && (protocol_beat(tx_data) || all_zero())) begin
               leave_framing();
             end else begin
               for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
@@ -228,7 +214,7 @@ module ura_tb_phy_mon
               period_beat = 0;
               markers++;
             end
-          end else if (protocol_beat()) begin
+          end else if (protocol_beat(tx_data)) begin
             leave_framing();
           end else begin
             // Flit beat; spares not in use carry zero

@@ -244,6 +244,20 @@ package ura_tb_pkg;
   localparam logic [7:0] DESKEW_TAG = 8'h96;
   localparam logic [7:0] CONFIG_TAG = 8'hC3;
 
+  // Training, deskew or CONFIG words with good check bytes on 16 lanes or more:
+  // the transmitter has left ACTIVE. Flit data can imitate such words on a few
+  // lanes, never on 16 at once, since unused spares carry zero.
+  function automatic bit protocol_beat(logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
+    int count;
+    count = 0;
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (words[l][31:24] inside {TRAINING_TAG, DESKEW_TAG, CONFIG_TAG} &&
+          words[l][7:0] == lane_crc8(words[l]))
+        count++;
+    end
+    return count >= URA_NUM_LANES;
+  endfunction
+
   // Reads in this address range return lane protocol words
   localparam logic [31:0] LOOKALIKE_PAGE = 32'hD2D0_4D00;
   bit lookalike_data = 0;
