@@ -6,8 +6,8 @@ The retry unit writes the payload of every accepted flit into an eight-entry pay
 In r5 we frame one slot, look it up in the 32-entry table and extract its eight fields, and the record leaves on ``prs_vc_valid_r6``.
 Nothing about slot layouts is built into the RTL apart from the slot type nibble, the NOP code and the credit block size.
 
-The unit is ``ura_prs`` with three submodules: ``ura_prs_fifo`` (payload FIFO), ``ura_prs_field`` (one field extractor, eight copies) and ``ura_prs_shift`` (the narrow window shifter used by the extractors and by the length field).
-Private sizes and the FIFO entry type are in ``ura_prs_pkg``.
+The unit is ``ura_prs`` with four submodules: ``ura_prs_fifo`` (payload FIFO), ``ura_prs_window`` (the byte shifter that moves the slot to bit 0), ``ura_prs_field`` (one field extractor, eight copies) and ``ura_prs_shift`` (the narrow shifter used by the extractors and by the length field).
+Private sizes, the FIFO entry type and the two halves of a table entry are in ``ura_prs_pkg``.
 
 Ports
 -----
@@ -68,13 +68,15 @@ Each entry now has three candidates formed from registered state and the write (
 Framing
 -------
 
-The framer keeps a byte position inside the head payload and a start flag.
+The framer keeps a byte position inside the head payload (the slot position) and a start flag.
 The start flag means "at the first slot byte of the head payload", which is byte 7 when the head carries a credit block and byte 0 otherwise.
-We keep the flag instead of the position because the flit after a finished one may not have arrived yet, and its credit flag is not known until it does.
+The flit after a finished one may not have arrived yet, so its credit flag may be unknown when the position is written.
+While the start flag is set we therefore write the position every cycle from the credit flag of whatever will be the head in the next cycle, which the FIFO forms from the pop count and the write (``head_credit_next``).
+A payload that lands in an empty FIFO thus brings its own first slot byte with it, and the position register is right in the cycle the payload can first be framed.
 
 Every cycle the head payload (its first 52 or 58 bytes) is joined with the next payload, less its credit block, and shifted down to the slot position.
 This window of up to 116 bytes holds the current slot at bit 0, and a slot is at most one payload long, so it always fits.
-The slot type is the low nibble of window byte 0, but we pick it from the head payload with a separate 58-to-1 nibble multiplexer, because the slot always starts in the head and the table lookup should not wait for the wide shifter.
+The slot type is the low nibble of window byte 0, but we pick it from the head payload with a separate one-hot AND-OR over the 58 possible start bytes, because the slot always starts in the head and the table lookup should not wait for the wide shifter.
 
 .. list-table::
    :header-rows: 1
@@ -116,6 +118,9 @@ Table lookup and fields
 -----------------------
 
 The table index is ``{state, slot type}``.
+We decode it to one of 32 hit lines and read the entry as an AND-OR of the entries, in two halves.
+The framing half (``VALID``, ``NEXT_STATE``, ``LEN_BASE``, ``LEN_WIDTH`` and ``LEN_OFFSET``, 20 bits per entry) comes from a copy of the table in local flops, and the layout half (``CHAN`` and the eight field descriptors) straight from ``csr_prs_table``.
+Firmware can write the table only while the link is DOWN, so the copy, one cycle behind, is exact whenever slots arrive.
 The slot length is ``LEN_BASE`` plus, when ``LEN_WIDTH`` is nonzero, the ``LEN_WIDTH``-bit value at slot bit ``LEN_OFFSET``.
 Field k is the ``WIDTH_M1 + 1`` bits at slot bit ``OFFSET``, zero-extended into lane k of the record image, and a field with ``EN`` clear gives a zero lane.
 A field may run past the end of its slot, as in the stream last-chunk layout, and every bit past the slot end reads as zero.
@@ -179,23 +184,32 @@ A payload written at the end of r4 is framed in the next cycle, so the first slo
 The parser frames one slot a cycle, and the padding behind a slot costs no extra cycle, so it keeps up with one flit a cycle as long as the flits hold at most one slot each on average.
 Only slots that arrive faster than one a cycle fill the FIFO, and the retry unit then drops and NAKs flits as described above.
 
-The framing loop (position, window, type, table entry, length field, fit checks, pop count and back to the FIFO pointers) is the longest path.
-We keep it short in four ways.
-The head room, the room in both payloads and the position after the length base are formed from registered state and the table entry while the length field is still being shifted out, so only a 7-bit compare and a small adder follow the length field.
+The framing loop (slot position, window, type, table entry, length field, fit checks, pop count and back to the FIFO and the position registers) is the longest path.
+We start the loop at flops placed close to their loads wherever the fanout is large.
+
+* The slot position is held in flops, written with the framing decision (see Framing), and it is copied: one binary copy for the arithmetic, one select copy per group of four output bytes of every window shifter stage (124 copies), and two one-hot copies of 58 bits for the type nibble of the framing and of the field lookup.
+  No select copy drives more than 32 multiplexers, so none needs a buffer tree.
+  The copies carry the ``keep`` attribute, and each select copy and FEC copy sits in its own ``always_ff``, because Yosys merges register bits with the same input otherwise, even inside one kept block.
+* ``lan_all_fec_mode`` is copied into one flop for the arithmetic and one per four joined bytes that depend on it (16 copies).
+* The framing half of the table is read from the local copy, so the loop no longer starts 30% into the cycle at ``csr_prs_table``.
+* The head room, the room in both payloads and the position after the length base are formed from registered state and the table entry while the length field is still being shifted out, so only a 7-bit compare and a small adder follow the length field.
+* The padding lookahead flags every window byte whose type nibble is 0 and shifts the flags by ``LEN_BASE`` while the length field is being shifted out, so only a 128:1 bit select by the length field joins the loop.
+* The FIFO selects precomputed entry contents, counts and the next head credit flag by the pop count, and it has no read pointers.
+
 The next payload's credit block is removed with a 2:1 mux, not a shifter.
-The padding lookahead flags every window byte whose type nibble is 0 and shifts the flags by ``LEN_BASE`` while the length field is being shifted out, so only a 128:1 bit select by the length field joins the loop.
-The FIFO selects precomputed entry contents and counts by the pop count, and it has no read pointers.
+Its select is the credit flag qualified by the next payload being present.
+The field masks use the same split as the length, so the slot end is added to a precomputed ``8 * LEN_BASE - OFFSET`` per field.
+None of this adds a cycle, so the latency above is unchanged.
 
-The field masks use the same split, so the slot end is added to a precomputed ``8 * LEN_BASE - OFFSET`` per field.
-
-The next payload's strip select is the credit flag qualified by the next payload being present, so it is a gate output that synthesis buffers and not a flop driving 464 multiplexers.
-
-The whole-design synthesis before these changes showed the FIFO read pointers driving up to 1,004 loads each and the parser at -36 ns before buffering and +1.9 ns after (see the synthesis notes).
-Synthesized on its own (``make -C syn synth TOP=ura_prs``), the unit has 101,411 cells and 4,251 flops.
-With the high-fanout nets buffered it meets 64 MHz at the slow corner with 2.1 ns of slack, but as synthesized it misses by 7.6 ns.
-The FIFO pointers are gone from the worst paths, which now start at ``frame_start_r5``, whose select is folded into the window and type multiplexers.
-The next step is to keep the slot position itself in a flop, written with the start decision, and to take ``lan_all_fec_mode`` and the framing fields of the table (valid, state, length base, width and offset, 20 bits per entry) into local flops.
-Both only change while the link is down, so the copies are exact when slots arrive, and the buffered worst paths start at those ports.
+The unit is synthesized on its own with ``make -C syn synth TOP=ura_prs`` (see the synthesis notes).
+Before the slot position moved into flops the unit missed 64 MHz at the slow corner by 7.6 ns as synthesized and met it with 2.1 ns after repair buffering, and every worst path started at the start flag, whose select fanned out to 772 loads through the window and type multiplexers.
+With the position copies, the FEC mode copies and the local framing table, ``make -C syn synth TOP=ura_prs`` on the working tree gives 126,259 cells, 5,147 flops and 1,590,000 um2.
+After repair buffering the unit meets 64 MHz at the slow corner with 4.26 ns of slack, and the worst path runs from ``csr_prs_table`` (30% input delay) through a field descriptor and its extractor into ``prs_vc_rec_r6``.
+The worst framing-loop path, from a one-hot position copy back to the position registers, has 5.0 ns.
+As synthesized the unit still misses by 11.0 ns, so it does not yet meet timing without repair buffering.
+Every one of the ten worst paths starts at the credit flag of FIFO entry 1 (the next payload), which drives 929 loads (14.2 ns from clock to output). Synthesis folds the qualified strip select into the join multiplexers, so no single gate is left to buffer.
+The FIFO count flop (201 loads) comes next.
+The fix is the same as for the position: the FIFO should form the next payload's credit flag and its presence for the following cycle (as it already does for the head credit flag) and keep a strip select per group of joined bytes in flops.
 
 Verification
 ------------
@@ -208,3 +222,4 @@ A throughput case writes one flit a cycle for both FEC modes, each flit holding 
 Every record must arrive one cycle after the previous one or two cycles after the write of the flit it ends in, whichever is later, and the FIFO must never fill.
 The run fails if straddling, a double pop, a NOP at a slot area start, a slot finished by the padding behind it, a full FIFO, waiting for the next flit or a length field was never exercised.
 ``ura_prs_checker`` is bound to ``ura_prs`` and checks the FIFO handshake and occupancy, one framing outcome per cycle, that a slot followed by padding pops its payload and sets the start flag, the halt after an error and that the state bit changes only on a framed slot.
+It also checks that every register copy of the slot position and of the FEC mode agrees with the original, and that at a flit start with a payload present the position is the first slot byte of the head.

@@ -315,8 +315,11 @@ Units on their own
 
 The parser payload FIFO now shifts its entries toward the head, so the framer
 reads head and next from flops and no pointer drives the word multiplexers
-(see the parser notes). Only the parser has been synthesized on its own so far,
-by ``make -C syn synth TOP=ura_prs`` on the working tree with that FIFO change.
+(see the parser notes). The slot position, the FEC mode and the framing half of
+the parser table are now held in local flops, with one copy of the position per
+group of window shifter multiplexers. Only the parser has been synthesized on
+its own so far, by ``make -C syn synth TOP=ura_prs`` on the working tree with
+those changes.
 ``ura_rty``, ``ura_fmt`` and ``ura_lan`` have not been run on their own.
 
 .. list-table::
@@ -330,20 +333,23 @@ by ``make -C syn synth TOP=ura_prs`` on the working tree with that FIFO change.
      - WNS as synthesized (ns)
      - WNS buffered (ns)
    * - ``ura_prs``
-     - 101,411
-     - 1,480,000
-     - 4,251
-     - -7.610
-     - 2.142
+     - 126,259
+     - 1,590,000
+     - 5,147
+     - -11.025
+     - 4.263
 
-All 4,251 parser endpoints fail as synthesized, and every one of the ten worst
-paths starts at ``frame_start_r5``. That flop selects between the start of the
-slot area and the framing position, and synthesis folds the select into the
-window and type multiplexers, so the flop drives them unbuffered. After
-buffering, the worst paths start at the ``lan_all_fec_mode`` port (30% input
-delay) and end at the FIFO entries, the record and the framing registers, 62 to
-64 cells and 22 to 24 levels deep. The parser does not yet meet timing without
-repair buffering.
+As synthesized, 4,490 of the 5,147 parser endpoints fail, and every one of the
+ten worst paths starts at ``u_fifo.entry_q[1]``'s credit flag, which drives 929
+loads (14.2 ns from clock to output). The strip select of the next payload is
+meant to be a gate that synthesis buffers, but synthesis folds the gate into the
+join multiplexers. The FIFO count (201 loads) comes next. After buffering, the
+worst path runs from ``csr_prs_table`` (30% input delay) through a field
+descriptor into ``prs_vc_rec_r6``, 53 cells and 25 levels deep, and the framing
+loop has 5.0 ns of slack. Before the slot position was held in flops, the unit
+gave -7.610 ns as synthesized and 2.142 ns buffered, with ``frame_start_r5``
+driving the window and type multiplexers. The parser does not yet meet timing
+without repair buffering.
 
 What was not run
 ----------------

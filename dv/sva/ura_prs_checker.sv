@@ -21,6 +21,13 @@ module ura_prs_checker
     input logic frame_start_r5,
     input logic frame_state_r5,
     input logic frame_halt_r5,
+    input logic [URA_PRS_POS_BITS-1:0] slot_pos_r5,
+    input logic [URA_PRS_SELECT_COPIES-1:0] slot_spread_r5,
+    input logic [URA_PAYLOAD_MAX_BYTES-1:0] slot_frame_hot_r5,
+    input logic [URA_PAYLOAD_MAX_BYTES-1:0] slot_field_hot_r5,
+    input ura_fec_e lan_all_fec_mode,
+    input ura_fec_e fec_mode_r5,
+    input logic [URA_PRS_FEC_GROUPS-1:0] fec_join_r5,
     input logic prs_vc_valid_r6,
     input ura_prs_evt_t prs_csr_evt
 );
@@ -98,6 +105,44 @@ module ura_prs_checker
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop_r5 == URA_PRS_POP_BITS'(2) |-> take_r5)
   else $error("two payloads popped without a framed slot");
 
+  // Slot position and its copies
+  logic [URA_PAYLOAD_MAX_BYTES-1:0] slot_hot;
+  logic copies_agree;
+  logic fec_expected;
+  logic fec_copies_agree;
+
+  assign slot_hot = URA_PAYLOAD_MAX_BYTES'(1) << slot_pos_r5;
+  assign copies_agree = (slot_spread_r5 == ura_prs_select_spread(
+      slot_pos_r5
+  )) && (slot_frame_hot_r5 == slot_hot) && (slot_field_hot_r5 == slot_hot);
+  assign fec_expected = (lan_all_fec_mode == URA_FEC_SSC3);
+  assign fec_copies_agree = (fec_mode_r5 == lan_all_fec_mode) &&
+      (fec_join_r5 == {URA_PRS_FEC_GROUPS{fec_expected}});
+
+  assert property (@(posedge clk) disable iff (!rst_n) slot_pos_r5 < URA_PRS_POS_BITS'(URA_PAYLOAD_MAX_BYTES))
+  else $error("slot position past the payload");
+
+  assert property (@(posedge clk) disable iff (!rst_n) copies_agree)
+  else $error("slot position copies disagree");
+
+  property start_position_p;
+    @(posedge clk) disable iff (!rst_n) frame_start_r5 && fifo_count_r5 != '0 |->
+        slot_pos_r5 == (head_flit_r5.credit ? URA_PRS_POS_BITS'(URA_CREDIT_BYTES) : '0);
+  endproperty
+  assert property (start_position_p)
+  else $error("slot position at a flit start is not the first slot byte");
+
+  // The FEC mode changes only while the link is down, a cycle ahead of its copies
+  property fec_copy_p;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $stable(
+        lan_all_fec_mode
+    ) |-> fec_copies_agree;
+  endproperty
+  assert property (fec_copy_p)
+  else $error("FEC mode copies disagree");
+
   // State and halt
   property state_on_slot_p;
     @(posedge clk) disable iff (!rst_n) !lan_all_down && (frame_state_r5 != $past(
@@ -145,6 +190,13 @@ bind ura_prs ura_prs_checker u_ura_prs_checker (
     .frame_start_r5(frame_start_r5),
     .frame_state_r5(frame_state_r5),
     .frame_halt_r5(frame_halt_r5),
+    .slot_pos_r5(slot_pos_r5),
+    .slot_spread_r5(slot_spread_r5),
+    .slot_frame_hot_r5(slot_frame_hot_r5),
+    .slot_field_hot_r5(slot_field_hot_r5),
+    .lan_all_fec_mode(lan_all_fec_mode),
+    .fec_mode_r5(fec_mode_r5),
+    .fec_join_r5(fec_join_r5),
     .prs_vc_valid_r6(prs_vc_valid_r6),
     .prs_csr_evt(prs_csr_evt)
 );

@@ -12,6 +12,7 @@ module ura_prs_fifo
     input logic [URA_PRS_POP_BITS-1:0] pop_count,
     output ura_prs_flit_t head_flit,
     output ura_prs_flit_t next_flit,
+    output logic head_credit_next,
     output logic [URA_PRS_COUNT_BITS-1:0] count
 );
 
@@ -54,6 +55,15 @@ module ura_prs_fifo
         assign candidate[pop][index] = write_flit;
       end
     end
+  end
+
+  // Credit flag of the head after this cycle's pop and write
+  always_comb begin
+    case (pop_count)
+      2'd1: head_credit_next = candidate[1][0].credit;
+      2'd2: head_credit_next = candidate[2][0].credit;
+      default: head_credit_next = candidate[0][0].credit;
+    endcase
   end
 
   // Occupancy
