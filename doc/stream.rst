@@ -90,41 +90,90 @@ Compaction
 
 Null bytes (``tkeep`` low) can sit anywhere in a beat, so we first squeeze
 every beat down to its kept bytes in order. For byte ``i`` we need the number
-of null bytes below it, which is a prefix sum over the 64 keep bits. It is a
-Kogge-Stone network of six levels, three in each of two cycles. Each kept
-byte then moves down by its count through six shift stages, by 1, 2, 4, 8,
-16 and 32 bytes, taking the count bits from the lowest up. Taken in that order
-two kept bytes never land on the same position, so each stage is a plain
-two-way select. The first beat of a packet gets its timestamp put in front,
-giving a segment of up to 72 bytes.
+of null bytes below it, which is a prefix sum over the 64 keep bits, built as
+a Kogge-Stone network of six levels. Each kept byte then moves down by its
+count through six shift stages, by 1, 2, 4, 8, 16 and 32 bytes, taking the
+count bits from the lowest up. Taken in that order two kept bytes never land
+on the same position, so each stage is a plain two-way select. The first beat
+of a packet gets its timestamp put in front, giving a segment of up to 72
+bytes.
 
-.. list-table:: Input pipeline
+The whole network is combinational and sits between the ports and the
+segment FIFO, so a beat is compacted in the cycle of its handshake. At 64 MHz
+the six prefix levels and six select stages fit in what the 30% input delay
+leaves of the cycle.
+
+``tready`` is raised only while the eight-entry segment FIFO has room for
+every beat that may still arrive, so we count free entries as credits and take
+one per written segment. A credit comes back in the cycle after its segment
+leaves the FIFO, which keeps the chunker's decision out of the ``tready``
+path. A beat with no kept bytes still costs one cycle and one credit, and the
+input takes one beat per cycle for as long as the chunker keeps up.
+
+Idle fast path
+~~~~~~~~~~~~~~
+
+A packet's first beat that finds the input empty (segment FIFO and ring
+empty, no packet open, and room in the two-entry record FIFO) does not wait
+for the chunker. Its chunk starts at byte 0 of the compacted segment, so the
+chunk kind follows from the segment size and ``tlast`` alone and the record
+is cut from the segment in the handshake cycle, straight into the record
+FIFO. With ``c`` the segment size (timestamp included) and FEC on:
+
+.. list-table:: Fast-path chunks, FEC on (FEC off: 56, 54)
    :header-rows: 1
 
-   * - cycle after the handshake
-     - register
-   * - 1
-     - input register (beat, keep, first and last flags, timestamp)
-   * - 2
-     - prefix levels 0 to 2
-   * - 3
-     - prefix levels 3 to 5
-   * - 4
-     - compacted segment
-   * - 5
-     - segment FIFO output
-   * - 6
-     - byte ring
-   * - 7
-     - record on ``prt_vc_strm_valid_t1``
+   * - segment
+     - chunk sent
+     - left for the chunker
+   * - ``c`` > 50
+     - first chunk of 50 bytes
+     - ``c`` - 50
+   * - ``tlast``, ``c`` up to 48
+     - full control with ``sop`` and ``eop``, ``c`` bytes
+     - nothing
+   * - ``tlast``, ``c`` of 49 or 50
+     - full control with ``sop``, 48 bytes
+     - ``c`` - 48
+   * - no ``tlast``, ``c`` from 9 to 50
+     - full control with ``sop``, ``c`` - 1 bytes, at most 48
+     - the rest, at least one byte
+   * - no ``tlast``, no kept bytes
+     - nothing
+     - the timestamp
 
-The compaction pipeline never stalls. ``tready`` is raised only while the
-eight-entry segment FIFO has room for every beat already in the pipeline, so
-we count free entries as credits and take one per accepted beat. A credit
-comes back in the cycle after its segment leaves the FIFO, which keeps the
-chunker's decision out of the ``tready`` path. A beat with no kept bytes still
-costs one cycle and one credit, and the input takes one beat per cycle for as
-long as the chunker keeps up.
+The first three rows are the chunks the chunker itself would cut from an
+empty ring. The fourth holds back the last byte because the packet has not
+ended, and its end must be marked in a chunk that still holds data. Only a
+first beat of 0 kept bytes without ``tlast`` takes the slow path, since its
+timestamp alone cannot be sent.
+
+The rest of the segment goes into the FIFO with the number of bytes already
+sent. The chunker writes the whole segment into the ring and moves the read
+pointer past the sent bytes, and the packet continues without its start. A
+whole short packet never enters the FIFO and costs no credit.
+
+.. list-table:: Input latency, cycles after the handshake
+   :header-rows: 1
+
+   * - path
+     - register
+     - cycle
+   * - fast
+     - record on ``prt_vc_strm_valid_t1``
+     - 1
+   * - slow
+     - segment FIFO output
+     - 1
+   * - slow
+     - byte ring
+     - 2
+   * - slow
+     - record on ``prt_vc_strm_valid_t1``
+     - 3
+
+With the empty-queue bypass of the VC queues this puts a stream record on the
+PHY 5 cycles after ``tvalid`` on an idle link, as for the other record kinds.
 
 Chunking
 --------
@@ -244,17 +293,50 @@ The output takes each record apart into the bytes that continue the open
 packet and the bytes of a packet that starts in it, with the timestamp taken
 out, and writes them into its own 128-byte ring. A chunk size of zero in the
 record means the full size for its kind and FEC mode. Like the input, it
-tracks two packets in the ring, and a record that starts a packet waits while
-both are in use.
+tracks two packets in the ring.
 
 A beat is sent from the front packet when more than 64 of its bytes are in
-the ring (all ``tkeep`` bits set) or when its end has arrived (``tlast``, the
-low ``count`` bytes kept and the rest of ``tdata`` zero). ``tuser`` carries
-the packet's timestamp on every beat. A packet with no data bytes comes out as
-one beat with ``tlast`` and ``tkeep`` all zero. The first beat of a short
-packet appears 4 cycles after the record handshake, and 5 when it needs two
-records. A record that continues a packet that is not open can only appear
-after a link-down on one side alone, and it is dropped.
+(all ``tkeep`` bits set) or when its end has arrived (``tlast``, the low
+``count`` bytes kept and the rest of ``tdata`` zero). ``tuser`` carries the
+packet's timestamp on every beat. A packet with no data bytes comes out as
+one beat with ``tlast`` and ``tkeep`` all zero.
+
+The record of the current cycle counts as being in the ring. The beat takes
+its first bytes from the ring at the read pointer and continues with the
+unpacked record, shifted up by the ring's fill, so the output register is
+loaded in the cycle of the record handshake. The record is still written to
+the ring whole, and the read pointer steps over the bytes that left in the
+beat. On an idle output the first beat is therefore on ``m_axis_tvalid`` one
+cycle after the handshake of the record that completes it. That is the record
+with the end of a short packet, or the one that brings the 65th byte of a
+longer one, which is never its first record because a chunk with ``sop``
+holds at most 48 data bytes. With the receive path in front, the beat is
+valid 7 cycles after the flit with that record arrives from the PHY.
+
+.. list-table:: Output pipeline
+   :header-rows: 1
+
+   * - cycle (record handshake = 0)
+     - register
+   * - 0
+     - ring write, packet tracking, and the beat from ring and record
+   * - 1
+     - output register on ``m_axis``
+
+``prt_vc_strm_ready_r6`` comes from flops. A record that cannot be taken in
+its cycle waits in a one-record skid register, and the ready stays low while
+the skid is full. The skid is used only when the ring has no room for the
+record or a record that starts a packet finds both packet slots in use. The
+check for room counts the bytes that the ring alone is sure to send this
+cycle (a full beat, or the last beat of a finished front packet), because a
+record can only add to that beat. This keeps the beat that the record itself
+completes out of the decision, and a record that starts a third packet is
+taken only when the front packet leaves in the same cycle. In the goodput runs of the unit
+testbench, with ``m_axis_tready`` always high, the output takes every record
+in the cycle it is offered, at all four packet sizes of the table.
+
+A record that continues a packet that is not open can only appear after a
+link-down on one side alone, and it is dropped.
 
 Link-down
 ---------
@@ -305,16 +387,28 @@ FEC modes are run with:
 * random packets of 1 byte to 4 KB with changing backpressure;
 * the goodput and rate runs in the table above, and an input rate run with
   8 kept bytes a beat (one beat accepted every cycle);
+* single packets on an idle input with every ``tkeep`` style and the lengths
+  around the chunk size limits;
 * link-down after every chunk position of a 700-byte packet, counted on the
   input side and on the output side, with the two sides going down up to 3
   cycles apart;
 * a reset in mid-traffic, with and without the link down afterwards, and a
   beat offered in the first cycle that the source may drive after reset.
 
+In every run, a first beat that is taken after 8 cycles without beats,
+records or link-down, and that holds a kept byte or ``tlast``, must give a
+record with ``sop`` at byte 0 in the next cycle.
+
+At the output, a 40-byte and a 200-byte packet on an idle pair must put their
+first beat on ``m_axis_tvalid`` one cycle after the handshake of the record
+that brings its 65th byte or its end. In the 1 KB and 4 KB goodput runs the
+output must take every record in the cycle it is offered.
+
 Around a link-down, a packet may be lost or truncated but never merged,
 repeated or reordered, and every packet that was not in flight must arrive
 exactly. The checker ``ura_strm_checker`` is bound into both modules. It
 checks AXI4-Stream stability on both sides, record stability, quiet outputs
 in reset, the chunk size and ``split`` rules at the input, ``tready`` while
-the link is down, and the ``tkeep`` rules at the output. The drop counts of
+the link is down, and at the output the ``tkeep`` rules, zero null bytes and
+the packet's timestamp on every beat. The drop counts of
 both modules must be nonzero by the end of the run.

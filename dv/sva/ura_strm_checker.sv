@@ -17,7 +17,13 @@ module ura_strm_checker
     input logic [URA_STRM_USER_BITS-1:0] axis_user,
     input logic rec_valid,
     input logic rec_ready,
-    input ura_strm_rec_t rec
+    input ura_strm_rec_t rec,
+    input logic fast_valid,
+    input logic chunk_valid,
+    input logic seg_valid,
+    input logic seg_first,
+    input logic [5:0] seg_sent,
+    input logic chunk_busy
 );
 
   logic [5:0] ctrl_bytes;
@@ -25,6 +31,31 @@ module ura_strm_checker
 
   assign ctrl_bytes = strm_ctrl_bytes(lan_all_fec_mode);
   assign last_bytes = strm_last_bytes(lan_all_fec_mode);
+
+  // Byte enables as bit masks, and the stamp of the packet open on the stream
+  logic [URA_STRM_DATA_BITS-1:0] keep_bits;
+  logic axis_open_q;
+  logic [URA_STRM_USER_BITS-1:0] axis_stamp_q;
+
+  always_comb begin
+    for (int b = 0; b < URA_STRM_KEEP_BITS; b++) begin
+      keep_bits[8*b+:8] = {8{axis_keep[b]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axis_open_q <= 1'b0;
+    end else if (axis_valid && axis_ready) begin
+      axis_open_q <= !axis_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axis_valid && axis_ready) begin
+      axis_stamp_q <= axis_user;
+    end
+  end
 
   // AXI4-Stream stability
   a_axis_hold :
@@ -39,12 +70,14 @@ module ura_strm_checker
       axis_user
   ));
 
-  // Record handshake stability, except where link-down empties the queue
+  // Record handshake stability, except where link-down empties the queue.
+  // The scheduler gates its output valid with lan_all_down, so a record may
+  // vanish in the first cycle of DOWN.
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid && !rec_ready && !lan_all_down |=> rec_valid && $stable(
+    rec_valid && !rec_ready && !lan_all_down |=> lan_all_down || (rec_valid && $stable(
       rec
-  ));
+  )));
 
   // Quiet in reset
   if (INPUT_SIDE) begin : g_in
@@ -80,6 +113,14 @@ module ura_strm_checker
     a_split_only_with_sop :
     assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec.sop |-> rec.split == '0);
 
+    // Idle fast path: one record source a cycle, and sent bytes only reach an empty chunker
+    a_one_record_source :
+    assert property (@(posedge clk) disable iff (!rst_n) !(fast_valid && chunk_valid));
+
+    a_sent_into_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid && seg_sent != '0 && !lan_all_down |-> seg_first && !chunk_busy);
+
   end else begin : g_out
     a_reset_quiet :
     assert property (@(posedge clk) !rst_n |-> !rec_ready && !axis_valid);
@@ -91,6 +132,15 @@ module ura_strm_checker
 
     a_keep_full :
     assert property (@(posedge clk) disable iff (!rst_n) axis_valid && !axis_last |-> &axis_keep);
+
+    // Null bytes are zero, and every beat of a packet carries its timestamp
+    a_null_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      axis_valid |-> ((axis_data & ~keep_bits) == '0));
+
+    a_stamp_every_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      axis_valid && axis_open_q |-> axis_user == axis_stamp_q);
   end
 
 endmodule
@@ -110,7 +160,13 @@ bind ura_prt_strm_in ura_strm_checker #(
     .axis_user(s_axis_tuser),
     .rec_valid(prt_vc_strm_valid_t1),
     .rec_ready(vc_prt_strm_ready_t1),
-    .rec(prt_vc_strm_rec_t1)
+    .rec(prt_vc_strm_rec_t1),
+    .fast_valid(fast_valid),
+    .chunk_valid(chunk_valid),
+    .seg_valid(seg_valid),
+    .seg_first(seg_entry.seg.first),
+    .seg_sent(seg_entry.sent),
+    .chunk_busy(chunk_busy)
 );
 
 bind ura_prt_strm_out ura_strm_checker #(
@@ -128,5 +184,11 @@ bind ura_prt_strm_out ura_strm_checker #(
     .axis_user(m_axis_tuser),
     .rec_valid(vc_prt_strm_valid_r6),
     .rec_ready(prt_vc_strm_ready_r6),
-    .rec(vc_prt_strm_rec_r6)
+    .rec(vc_prt_strm_rec_r6),
+    .fast_valid(1'b0),
+    .chunk_valid(1'b0),
+    .seg_valid(1'b0),
+    .seg_first(1'b0),
+    .seg_sent(6'd0),
+    .chunk_busy(1'b0)
 );

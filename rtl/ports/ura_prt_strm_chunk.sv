@@ -4,7 +4,10 @@
 // Each cycle the chunk kind is picked from byte counts alone, so the ring data
 // only passes a rotator on its way into the record. A packet tail is joined
 // to the head of B whenever B has arrived and the tail leaves room for B's
-// timestamp, which keeps the slots full with packets back to back.
+// timestamp, which keeps the slots full with packets back to back. The input
+// may already have sent the head of a segment that reaches an empty chunker
+// (seg_sent bytes), and those bytes are written but skipped by the read
+// pointer.
 module ura_prt_strm_chunk
   import ura_pkg::*;
   import ura_prt_strm_pkg::*;
@@ -15,6 +18,7 @@ module ura_prt_strm_chunk
     input ura_fec_e fec_mode,
     input logic seg_valid,
     input strm_seg_t seg,
+    input logic [5:0] seg_sent,
     output logic seg_ready,
     output logic rec_valid,
     output ura_strm_rec_t rec,
@@ -252,10 +256,13 @@ module ura_prt_strm_chunk
 
   // Both sums are ready before the take is known
   logic [FILL-1:0] fill_with_seg[TAKES];
+  logic [FILL-1:0] seg_left;
+
+  assign seg_left = FILL'(seg.count) - FILL'(seg_sent);
 
   always_comb begin
     for (int t = 0; t < TAKES; t++) begin
-      fill_with_seg[t] = fill_after[t] + FILL'(seg.count);
+      fill_with_seg[t] = fill_after[t] + seg_left;
     end
     fill_d = take_seg ? fill_with_seg[take_kind] : fill_after[take_kind];
   end
@@ -275,14 +282,14 @@ module ura_prt_strm_chunk
     pkt_b_d   = pkt_b_left;
     if (take_seg && seg_to_a) begin
       pkt_a_d.valid = 1'b1;
-      pkt_a_d.start = seg.first ? 1'b1 : pkt_a_left.start;
-      pkt_a_d.len   = (seg.first ? '0 : pkt_a_left.len) + FILL'(seg.count);
+      pkt_a_d.start = seg.first ? (seg_sent == '0) : pkt_a_left.start;
+      pkt_a_d.len   = (seg.first ? '0 : pkt_a_left.len) + seg_left;
       pkt_a_d.done  = seg.last;
     end
     if (take_seg && seg_to_b) begin
       pkt_b_d.valid = 1'b1;
       pkt_b_d.start = 1'b1;
-      pkt_b_d.len   = (seg.first ? '0 : pkt_b_left.len) + FILL'(seg.count);
+      pkt_b_d.len   = (seg.first ? '0 : pkt_b_left.len) + seg_left;
       pkt_b_d.done  = seg.last;
     end
   end
@@ -307,6 +314,8 @@ module ura_prt_strm_chunk
       end
       if (emit) begin
         rd_ptr_q <= rd_ptr_q + take[STRM_PTR_BITS-1:0];
+      end else if (take_seg) begin
+        rd_ptr_q <= rd_ptr_q + STRM_PTR_BITS'(seg_sent);
       end
       if (take_seg || emit) begin
         fill_q  <= fill_d;

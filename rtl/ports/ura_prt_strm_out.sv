@@ -1,9 +1,10 @@
 // AXI4-Stream output: chunk records back to 64-byte beats.
 // Each record is unpacked into the bytes it adds to the open packet and the
 // bytes of a packet it starts, with the timestamp taken out, and written into
-// a 128-byte ring. We track two packets in the ring and send a beat when the
-// front packet has more than 64 bytes or has ended, so only a packet's last
-// beat is short. At link-down an open packet is closed with a one-byte beat.
+// a 128-byte ring. A beat leaves the front packet once more than 64 of its
+// bytes are in or its end has arrived, counting the record of the same cycle,
+// so an idle output loads its beat straight from the record. At link-down an
+// open packet is closed with a one-byte beat.
 module ura_prt_strm_out
   import ura_pkg::*;
   import ura_prt_strm_pkg::*;
@@ -27,8 +28,9 @@ module ura_prt_strm_out
 
   localparam int unsigned BUF = STRM_BUF_BYTES;
   localparam int unsigned FILL = STRM_FILL_BITS;
+  localparam int unsigned ROOM = FILL + 1;
   localparam int unsigned BEAT = STRM_BEAT_BYTES;
-  localparam int unsigned REC_FIFO_DEPTH = 2;
+  localparam int unsigned BEAT_BITS = BEAT * 8;
   localparam int unsigned CHUNK_COUNT_BITS = 6;
 
   typedef struct packed {
@@ -60,37 +62,43 @@ module ura_prt_strm_out
     end
   end
 
-  // Record input FIFO, emptied while the link is down
-  logic fifo_ready;
+  // Record skid
+  // The ready is a flop output, so a record that the ring cannot take in
+  // its arrival cycle waits here and goes first once there is room.
+  logic skid_valid_q;
+  ura_strm_rec_t skid_q;
+  logic rec_in_take;
   logic rec_valid;
+  logic rec_done;
   ura_strm_rec_t rec;
-  logic rec_pop;
-  logic [$clog2(REC_FIFO_DEPTH+1)-1:0] rec_count;
 
-  assign prt_vc_strm_ready_r6 = run_q && fifo_ready;
+  assign prt_vc_strm_ready_r6 = run_q && !skid_valid_q;
+  assign rec_in_take = vc_prt_strm_valid_r6 && prt_vc_strm_ready_r6;
+  assign rec_valid = skid_valid_q || rec_in_take;
+  assign rec = skid_valid_q ? skid_q : vc_prt_strm_rec_r6;
 
-  ura_fifo #(
-      .WIDTH($bits(ura_strm_rec_t)),
-      .DEPTH(REC_FIFO_DEPTH)
-  ) u_rec_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(flush),
-      .in_valid(vc_prt_strm_valid_r6 && run_q),
-      .in_data(vc_prt_strm_rec_r6),
-      .in_ready(fifo_ready),
-      .out_valid(rec_valid),
-      .out_data(rec),
-      .out_ready(rec_pop),
-      .count(rec_count)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (flush) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= rec_valid && !rec_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_in_take && !rec_done) begin
+      skid_q <= vc_prt_strm_rec_r6;
+    end
+  end
 
   // Unpack: chunk size, bytes of each packet, stamp removed
   logic [CHUNK_COUNT_BITS-1:0] chunk_bytes;
   logic [CHUNK_COUNT_BITS-1:0] after_split;
   logic [STRM_CHUNK_BYTES-1:0][7:0] rec_bytes;
   logic [STRM_CHUNK_BITS+URA_STRM_USER_BITS-1:0] rec_padded;
-  unpacked_t unpack_d;
+  unpacked_t unpack;
 
   always_comb begin
     if (rec.count != '0) begin
@@ -104,48 +112,26 @@ module ura_prt_strm_out
     rec_bytes = rec.data;
     rec_padded = {URA_STRM_USER_BITS'(0), rec.data};
 
-    unpack_d.sop = rec.sop;
-    unpack_d.eop = rec.eop;
-    unpack_d.stamp = rec_padded[8*rec.split+:URA_STRM_USER_BITS];
+    unpack.sop = rec.sop;
+    unpack.eop = rec.eop;
+    unpack.stamp = rec_padded[8*rec.split+:URA_STRM_USER_BITS];
     if (!rec.sop) begin
-      unpack_d.head_bytes  = chunk_bytes;
-      unpack_d.total_bytes = chunk_bytes;
+      unpack.head_bytes  = chunk_bytes;
+      unpack.total_bytes = chunk_bytes;
     end else if (chunk_bytes >= after_split) begin
-      unpack_d.head_bytes  = rec.split;
-      unpack_d.total_bytes = chunk_bytes - CHUNK_COUNT_BITS'(STRM_STAMP_BYTES);
+      unpack.head_bytes  = rec.split;
+      unpack.total_bytes = chunk_bytes - CHUNK_COUNT_BITS'(STRM_STAMP_BYTES);
     end else begin
-      unpack_d.head_bytes  = rec.split;
-      unpack_d.total_bytes = rec.split;
+      unpack.head_bytes  = rec.split;
+      unpack.total_bytes = rec.split;
     end
     for (int j = 0; j < STRM_CHUNK_BYTES; j++) begin
       if (rec.sop && (j >= 32'(rec.split))) begin
-        unpack_d.data[8*j+:8] =
+        unpack.data[8*j+:8] =
             (j + STRM_STAMP_BYTES < STRM_CHUNK_BYTES) ? rec_bytes[(j+STRM_STAMP_BYTES)%STRM_CHUNK_BYTES] : 8'h00;
       end else begin
-        unpack_d.data[8*j+:8] = rec_bytes[j];
+        unpack.data[8*j+:8] = rec_bytes[j];
       end
-    end
-  end
-
-  logic unpack_valid_q;
-  unpacked_t unpack_q;
-  logic unpack_take;
-
-  assign rec_pop = rec_valid && (!unpack_valid_q || unpack_take);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unpack_valid_q <= 1'b0;
-    end else if (flush) begin
-      unpack_valid_q <= 1'b0;
-    end else if (!unpack_valid_q || unpack_take) begin
-      unpack_valid_q <= rec_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_pop) begin
-      unpack_q <= unpack_d;
     end
   end
 
@@ -164,40 +150,34 @@ module ura_prt_strm_out
   logic [URA_STRM_USER_BITS-1:0] tuser_q;
   logic open_q;
   logic close_pending_q;
-  logic out_free;
+  logic beat_slot;
 
-  assign out_free = !tvalid_q || m_axis_tready;
+  assign beat_slot = (!tvalid_q || m_axis_tready) && !close_pending_q && !flush;
 
-  // Beat decision
-  logic beat_full;
-  logic beat_last;
-  logic emit;
-  logic [FILL-1:0] take;
-
-  always_comb begin
-    beat_full = pkt_a_q.valid && (pkt_a_q.len > FILL'(BEAT));
-    beat_last = pkt_a_q.valid && !beat_full && pkt_a_q.done;
-    emit = (beat_full || beat_last) && out_free && !close_pending_q && !flush;
-    take = beat_full ? FILL'(BEAT) : pkt_a_q.len;
-  end
-
-  // Packets after the beat leaves
-  packet_t pkt_a_left;
-  packet_t pkt_b_left;
+  // Beat of the held bytes alone
+  // A record never shrinks the beat, so this is what the ring is sure to
+  // lose this cycle, and the record checks use it to stay out of the data path.
+  logic held_full;
+  logic held_last;
+  logic [FILL-1:0] held_take;
 
   always_comb begin
-    pkt_a_left = pkt_a_q;
-    pkt_b_left = pkt_b_q;
-    if (emit && beat_full) begin
-      pkt_a_left.len = pkt_a_q.len - FILL'(BEAT);
-    end else if (emit) begin
-      pkt_a_left = pkt_b_q;
-      pkt_b_left = '0;
+    held_full = pkt_a_q.valid && (pkt_a_q.len > FILL'(BEAT));
+    held_last = pkt_a_q.valid && pkt_a_q.done && !held_full;
+    if (!beat_slot) begin
+      held_take = '0;
+    end else if (held_full) begin
+      held_take = FILL'(BEAT);
+    end else if (held_last) begin
+      held_take = pkt_a_q.len;
+    end else begin
+      held_take = '0;
     end
   end
 
-  // Unpacked record in: head bytes extend the open packet at the tail, and
-  // a start of packet takes the next free slot
+  // Record in: head bytes extend the open packet at the tail, and a start of
+  // packet takes the next slot. A third packet is allowed only when the front
+  // one leaves in the same cycle.
   logic tail_is_a;
   logic tail_is_b;
   logic tail_open;
@@ -205,46 +185,77 @@ module ura_prt_strm_out
   logic slot_free;
   logic fits;
   logic write_ok;
-  packet_t pkt_a_d;
-  packet_t pkt_b_d;
   packet_t tail_d;
   packet_t new_d;
+  packet_t pkt_w[3];
 
   always_comb begin
-    tail_is_b = pkt_b_left.valid;
-    tail_is_a = pkt_a_left.valid && !pkt_b_left.valid;
-    tail_open = (tail_is_a && !pkt_a_left.done) || (tail_is_b && !pkt_b_left.done);
+    tail_is_b = pkt_b_q.valid;
+    tail_is_a = pkt_a_q.valid && !pkt_b_q.valid;
+    tail_open = (tail_is_a && !pkt_a_q.done) || (tail_is_b && !pkt_b_q.done);
     // Bytes for no open packet only follow a one-sided link-down, so we drop them
-    orphan = !tail_open && (!unpack_q.sop || (unpack_q.head_bytes != '0));
-    slot_free = !unpack_q.sop || !tail_is_b;
-    fits = (fill_q - (emit ? take : '0) + FILL'(unpack_q.total_bytes)) <= FILL'(BUF);
-    write_ok = unpack_valid_q && !orphan && slot_free && fits && !flush;
-    unpack_take = unpack_valid_q && (orphan || write_ok);
+    orphan = !tail_open && (!unpack.sop || (unpack.head_bytes != '0));
+    slot_free = !unpack.sop || !pkt_b_q.valid || (beat_slot && held_last);
+    fits = (ROOM'(fill_q) + ROOM'(unpack.total_bytes)) <= (ROOM'(BUF) + ROOM'(held_take));
+    write_ok = rec_valid && !flush && !orphan && slot_free && fits;
+    rec_done = rec_valid && !flush && (orphan || write_ok);
 
-    tail_d = tail_is_b ? pkt_b_left : pkt_a_left;
-    tail_d.len = tail_d.len + FILL'(unpack_q.head_bytes);
-    tail_d.done = unpack_q.sop || unpack_q.eop;
+    tail_d = tail_is_b ? pkt_b_q : pkt_a_q;
+    tail_d.len = tail_d.len + FILL'(unpack.head_bytes);
+    tail_d.done = unpack.sop || unpack.eop;
 
     new_d.valid = 1'b1;
-    new_d.done = unpack_q.eop;
-    new_d.len = FILL'(unpack_q.total_bytes - unpack_q.head_bytes);
-    new_d.stamp = unpack_q.stamp;
+    new_d.done = unpack.eop;
+    new_d.len = FILL'(unpack.total_bytes - unpack.head_bytes);
+    new_d.stamp = unpack.stamp;
 
-    pkt_a_d = pkt_a_left;
-    pkt_b_d = pkt_b_left;
+    pkt_w[0] = pkt_a_q;
+    pkt_w[1] = pkt_b_q;
+    pkt_w[2] = '0;
     if (write_ok) begin
       if (tail_open && tail_is_a) begin
-        pkt_a_d = tail_d;
+        pkt_w[0] = tail_d;
       end
       if (tail_open && tail_is_b) begin
-        pkt_b_d = tail_d;
+        pkt_w[1] = tail_d;
       end
-      if (unpack_q.sop && !pkt_a_left.valid) begin
-        pkt_a_d = new_d;
+      if (unpack.sop) begin
+        if (!pkt_a_q.valid) begin
+          pkt_w[0] = new_d;
+        end else if (!pkt_b_q.valid) begin
+          pkt_w[1] = new_d;
+        end else begin
+          pkt_w[2] = new_d;
+        end
       end
-      if (unpack_q.sop && tail_is_a) begin
-        pkt_b_d = new_d;
-      end
+    end
+  end
+
+  // Beat decision on the front packet with the record added
+  logic beat_full;
+  logic beat_last;
+  logic emit;
+  logic [FILL-1:0] take;
+
+  always_comb begin
+    beat_full = pkt_w[0].valid && (pkt_w[0].len > FILL'(BEAT));
+    beat_last = pkt_w[0].valid && pkt_w[0].done && !beat_full;
+    emit = (beat_full || beat_last) && beat_slot;
+    take = beat_full ? FILL'(BEAT) : pkt_w[0].len;
+  end
+
+  // Packets after the beat leaves
+  packet_t pkt_a_d;
+  packet_t pkt_b_d;
+
+  always_comb begin
+    pkt_a_d = pkt_w[0];
+    pkt_b_d = pkt_w[1];
+    if (emit && beat_full) begin
+      pkt_a_d.len = pkt_w[0].len - FILL'(BEAT);
+    end else if (emit) begin
+      pkt_a_d = pkt_w[1];
+      pkt_b_d = pkt_w[2];
     end
   end
 
@@ -263,13 +274,13 @@ module ura_prt_strm_out
       pkt_b_q  <= '0;
     end else begin
       if (write_ok) begin
-        wr_ptr_q <= wr_ptr_q + STRM_PTR_BITS'(unpack_q.total_bytes);
+        wr_ptr_q <= wr_ptr_q + STRM_PTR_BITS'(unpack.total_bytes);
       end
       if (emit) begin
         rd_ptr_q <= rd_ptr_q + take[STRM_PTR_BITS-1:0];
       end
       if (write_ok || emit) begin
-        fill_q  <= fill_q - (emit ? take : '0) + (write_ok ? FILL'(unpack_q.total_bytes) : '0);
+        fill_q  <= fill_q + (write_ok ? FILL'(unpack.total_bytes) : '0) - (emit ? take : '0);
         pkt_a_q <= pkt_a_d;
         pkt_b_q <= pkt_b_d;
       end
@@ -277,6 +288,8 @@ module ura_prt_strm_out
   end
 
   // Byte ring
+  // Every written record goes in whole, also the bytes that leave in the beat
+  // of the same cycle, which keeps the pointers plain byte counts.
   logic [BEAT-1:0][7:0] ring_bytes;
 
   ura_prt_strm_ring #(
@@ -286,27 +299,35 @@ module ura_prt_strm_out
       .clk(clk),
       .write_en(write_ok),
       .write_ptr(wr_ptr_q),
-      .write_data(unpack_q.data),
-      .write_count(unpack_q.total_bytes),
+      .write_data(unpack.data),
+      .write_count(unpack.total_bytes),
       .read_ptr(rd_ptr_q),
       .read_data(ring_bytes)
   );
 
-  // Beat out of the ring
+  // Beat from the ring, continued by the record
+  logic [BEAT-1:0][7:0] rec_placed;
   logic [BEAT-1:0][7:0] beat_bytes;
   logic [BEAT-1:0] beat_keep;
 
   always_comb begin
+    rec_placed = BEAT_BITS'(unpack.data) << {fill_q[$clog2(BEAT)-1:0], 3'b000};
     for (int k = 0; k < BEAT; k++) begin
-      beat_keep[k]  = (k < 32'(take));
-      beat_bytes[k] = beat_keep[k] ? ring_bytes[k] : 8'h00;
+      beat_keep[k] = (k < 32'(take));
+      if (!beat_keep[k]) begin
+        beat_bytes[k] = 8'h00;
+      end else if (k < 32'(fill_q)) begin
+        beat_bytes[k] = ring_bytes[k];
+      end else begin
+        beat_bytes[k] = rec_placed[k];
+      end
     end
   end
 
   // Output register and link-down close
   logic close_load;
 
-  assign close_load = close_pending_q && out_free;
+  assign close_load = close_pending_q && (!tvalid_q || m_axis_tready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,7 +354,7 @@ module ura_prt_strm_out
       tdata_q <= beat_bytes;
       tkeep_q <= beat_keep;
       tlast_q <= beat_last;
-      tuser_q <= pkt_a_q.stamp;
+      tuser_q <= pkt_w[0].stamp;
     end
   end
 
@@ -348,9 +369,8 @@ module ura_prt_strm_out
   logic held;
   logic rec_dropped;
 
-  assign held = (rec_count != '0) || unpack_valid_q || pkt_a_q.valid;
-  assign rec_dropped = (flush && vc_prt_strm_valid_r6 && prt_vc_strm_ready_r6)
-      || (!flush && unpack_take && orphan);
+  assign held = skid_valid_q || pkt_a_q.valid;
+  assign rec_dropped = (flush && rec_in_take) || (rec_valid && !flush && orphan);
   assign strm_out_drops = 2'(flush && held) + 2'(rec_dropped);
 
 endmodule

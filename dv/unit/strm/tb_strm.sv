@@ -14,6 +14,7 @@ module tb_strm;
   localparam real GOODPUT_TARGET = 0.95;
   localparam real RECORD_RATE_TARGET = 0.95;
   localparam real BEAT_RATE_TARGET = 0.95;
+  localparam int unsigned IDLE_CYCLES = 8;
 
   logic clk;
   logic rst_n;
@@ -255,6 +256,8 @@ module tb_strm;
   int unsigned rec_count;
   int unsigned join_count;
   int unsigned full_count;
+  int unsigned out_offer_count;
+  int unsigned out_take_count;
   longint unsigned rec_first_cycle;
   longint unsigned rec_last_cycle;
   bit measure;
@@ -369,6 +372,10 @@ module tb_strm;
       end
       in_rec_ready <= chance(vc_rate);
 
+      if (measure && out_rec_valid) begin
+        out_offer_count++;
+        if (out_rec_ready) out_take_count++;
+      end
       if (out_rec_valid && out_rec_ready) begin
         if (int'(hop_q[0].id_head) >= 0) rec_seen_out[int'(hop_q[0].id_head)]++;
         if (int'(hop_q[0].id_new) >= 0) rec_seen_out[int'(hop_q[0].id_new)]++;
@@ -483,13 +490,59 @@ module tb_strm;
   longint unsigned probe_rec;
   longint unsigned probe_hop;
   longint unsigned probe_out;
+  int probe_bytes;
+  localparam int unsigned OUT_LATENCY_LIMIT = 1;
+
+  // Data bytes a record adds on an idle pair, where no record is a join
+  function automatic int probe_rec_bytes(ura_strm_rec_t rec);
+    int size;
+    size = (rec.count != 0) ? int'(rec.count) :
+        ((fec_mode == URA_FEC_SSC3) ? 52 : 58) - (rec.sop ? 2 : 1);
+    return rec.sop ? size - STAMP_BYTES : size;
+  endfunction
 
   always @(posedge clk) begin
     if (probe) begin
       if (s_axis_tvalid && s_axis_tready && probe_beat == 0) probe_beat = cycle;
       if (in_rec_valid && probe_rec == 0) probe_rec = cycle;
-      if (out_rec_valid && out_rec_ready && probe_hop == 0) probe_hop = cycle;
+      // The first beat is complete with its 65th byte or the end of the packet
+      if (out_rec_valid && out_rec_ready && probe_hop == 0) begin
+        probe_bytes += probe_rec_bytes(out_rec);
+        if (probe_bytes > BEAT_BYTES || out_rec.eop) probe_hop = cycle;
+      end
       if (m_axis_tvalid && probe_out == 0) probe_out = cycle;
+    end
+  end
+
+  // A first beat taken on an idle input leaves as a record in the next cycle,
+  // unless it holds nothing but the timestamp of an unfinished packet. Idle
+  // here means no beat, record or link-down in the last IDLE_CYCLES cycles.
+  int unsigned idle_cycles;
+  int unsigned idle_checks;
+  bit idle_expect;
+  bit idle_first;
+
+  always @(posedge clk) begin
+    if (idle_expect) begin
+      if (!in_rec_valid) fail("no record in the cycle after a first beat on an idle input");
+      if (!in_rec.sop || in_rec.split != '0) fail("idle first beat left without sop at byte 0");
+      idle_checks++;
+    end
+    idle_expect = 1'b0;
+    if (!rst_n) begin
+      idle_first  = 1'b1;
+      idle_cycles = 0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready) begin
+        idle_expect = idle_first && !down_in && (idle_cycles >= IDLE_CYCLES)
+            && (s_axis_tlast || s_axis_tkeep != '0);
+        idle_first = s_axis_tlast;
+      end
+      if (down_in || in_rec_valid || (s_axis_tvalid && s_axis_tready)) begin
+        idle_cycles = 0;
+      end else begin
+        idle_cycles++;
+      end
     end
   end
 
@@ -586,6 +639,7 @@ module tb_strm;
     probe_rec = 0;
     probe_hop = 0;
     probe_out = 0;
+    probe_bytes = 0;
     probe = 1'b1;
     void'(request(len));
     drain("latency");
@@ -593,7 +647,29 @@ module tb_strm;
     $display("latency %s %0d-byte packet: beat to record %0d cycles, record to beat %0d cycles",
              (fec_mode == URA_FEC_SSC3) ? "FEC on" : "FEC off", len, probe_rec - probe_beat,
              probe_out - probe_hop);
+    if (probe_hop == 0 || probe_out < probe_hop || probe_out - probe_hop > OUT_LATENCY_LIMIT)
+      fail($sformatf("first beat %0d cycles after the record that completes it", probe_out - probe_hop));
+    checks++;
     check_all_delivered("latency");
+  endtask
+
+  // Single packets on an idle input, across the chunk size limits
+  task automatic test_idle_first_beats();
+    int lengths[13] = '{0, 1, 7, 40, 41, 42, 43, 46, 47, 48, 49, 64, 200};
+    int unsigned checks_at_start;
+    int unsigned styles[5] = '{1, 2, 4, 5, 6};
+    checks_at_start = idle_checks;
+    foreach (styles[s]) begin
+      knobs(100, 100, 100, 100, 0, styles[s]);
+      foreach (lengths[n]) begin
+        void'(request(lengths[n]));
+        drain("idle first beats");
+      end
+    end
+    $display("idle first beats %s: %0d records in the cycle after the beat",
+             (fec_mode == URA_FEC_SSC3) ? "FEC on" : "FEC off", idle_checks - checks_at_start);
+    if (idle_checks == checks_at_start) fail("no first beat was taken on an idle input");
+    check_all_delivered("idle first beats");
   endtask
 
   // Goodput at the record level, packets back to back
@@ -606,6 +682,8 @@ module tb_strm;
     rec_count = 0;
     join_count = 0;
     full_count = 0;
+    out_offer_count = 0;
+    out_take_count = 0;
     measure = 1'b1;
     for (int n = 0; n < 40; n++) void'(request(len));
     drain("goodput");
@@ -621,6 +699,10 @@ module tb_strm;
       fail($sformatf("goodput %.4f below %.2f", goodput, GOODPUT_TARGET));
     if (enforce && record_rate < RECORD_RATE_TARGET)
       fail($sformatf("record rate %.3f", record_rate));
+    // The output must take a record in every cycle one is offered
+    $display("output took %0d of %0d records offered", out_take_count, out_offer_count);
+    if (enforce && out_take_count != out_offer_count)
+      fail($sformatf("output stalled %0d records", out_offer_count - out_take_count));
     checks++;
     check_all_delivered("goodput");
   endtask
@@ -739,6 +821,7 @@ module tb_strm;
     cur_open = 1'b0;
     rx_open = 1'b0;
     measure = 1'b0;
+    idle_checks = 0;
     stamp_tag = $urandom;
     knobs(100, 100, 100, 100, 0, 1);
     fec_mode = URA_FEC_SSC3;
@@ -759,6 +842,7 @@ module tb_strm;
       test_lengths();
       test_latency(40);
       test_latency(200);
+      test_idle_first_beats();
       test_goodput(1024, 1'b1);
       test_goodput(4096, 1'b1);
       test_goodput(256, 1'b0);
