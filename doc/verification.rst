@@ -343,8 +343,15 @@ input the testbench drives.
      - runs every record through the programs of the formatter notes, written
        out word by word in the testbench (the AXI and message words that the
        notes give only as layouts are written to match them), with its own
-       interpreter of the word fields. Every slot it makes is compared with an
-       encoder of the layout tables before it is used
+       interpreter of the word fields. The program is entered at the address
+       that the entry table of the notes gives for the record kind. Every slot
+       it makes is compared with an encoder of the layout tables before it is
+       used
+   * - entry check
+     - the entry word that the formatter picks in t1 (``entry_fetch``) must
+       be at the model's entry point and end its program without a branch,
+       and the model must run exactly one word, because every program of
+       both sets is one word
    * - flit model
      - takes the front flit at random or held rates, raises
        ``rty_fmt_credit_due`` at random and lowers it after a flit with a block,
@@ -387,18 +394,59 @@ these steps:
    after it, ``bad_slot`` or ``bad_length`` must pulse once, and
    ``IRQ_STATUS.PROTOCOL_ERROR`` and ``PROTOCOL_ERRORS`` must show it.
 
-The testbench prints how often each word operation ran. Every operation
-(extract, insert from the record, the accumulator and an immediate, mask,
-add, compare-branch taken and not taken, count branch taken and not taken)
-runs in the dense set, and the run fails if one never does. No count reaches
-its saturation value, because the stream front end never asks for more than
-a chunk holds.
+Each set and FEC mode must see every record kind that a channel can have:
+short and upper AR, AW and message records, W records with all strobes and
+strobed ones, the four chunk kinds, and with FEC off the two tail kinds of
+52 to 55 bytes.
 
-Seeds 1 and 2 pass. Every slot kind of the sweep was placed at every payload
-offset in all four runs, at most three flits went out after a block was
-requested and before it came, and 24 to 28 slots per seed put a field insert
-across the flit boundary. The dense top-level build and the top-level tests
-with the new credit checks have not been run yet.
+The testbench prints how often each word operation ran. The programs of the
+two sets use only three of them, so the run fails if a set never runs an
+operation that its programs use, or runs one that none of them uses. The
+other operations are covered by the formatter unit testbench, which executes
+20,000 random legal words against its own model of the word encoding. There
+the op, its source and the branch condition are drawn at random with equal
+chances and every result is checked, but the operations are not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - operation
+     - run by the programs
+     - covered in
+   * - insert from the record
+     - both sets
+     - ``fmtprs`` and ``fmt``
+   * - insert of an immediate
+     - dense message of the upper kind
+     - ``fmtprs`` (dense set) and ``fmt``
+   * - bulk move
+     - both sets
+     - ``fmtprs`` and ``fmt``
+   * - extract, mask, add, insert from the accumulator
+     - none
+     - ``fmt`` random words
+   * - compare-branch taken and not taken
+     - none
+     - ``fmt`` random words
+   * - count branch taken and not taken
+     - none
+     - ``fmt`` random words
+   * - count saturation
+     - stream chunk lengths
+     - ``fmt`` random words
+
+No count reaches its saturation value in ``fmtprs``, because the stream
+front end never asks for more than a chunk holds.
+
+Seeds 1 and 2 pass, and so do seeds 1 and 2 of the formatter unit
+testbench. Every slot kind of the sweep was placed at every payload offset in
+all four runs, at most three flits went out after a block was requested and
+before it came, and 30 slots in each seed put a field insert across the flit
+boundary. A formatter whose dense short AR program was moved one address down
+behind an empty word sends the same slots after one more word. With it, seed
+1 failed on the entry check alone. The dense top-level build and the
+top-level tests with the new credit checks have not been run yet.
 
 Lane tests
 ----------
@@ -535,6 +583,95 @@ specification does not say what they carry.
 The peer bound in ``peer_down_below_4`` is two marker periods, the time in
 which a peer must recognize training words in a recovery, because
 ``doc/interface.rst`` gives no bound for DOWN.
+
+Assertions
+----------
+
+Every unit has a checker module in ``dv/sva`` that ends with a ``bind``
+statement, so the checker is placed inside every instance of the unit it
+checks. The unit testbenches list their own checkers in their ``tb.f``, and
+the top-level file list ``dv/tb/tb.f`` lists all eight, so every top-level
+test runs with every checker in both adapters (for example
+``tb_top.dut_a.u_rty.u_rty_checker.a_replay_port``).
+
+A failing assertion prints its hierarchical name and the time, and the
+simulation stops with an error, which the regression script counts as a
+failure. To see every failure of a run, add ``+verilator+error+limit+1000``
+to the simulator arguments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - checker
+     - bound into
+     - what it checks
+   * - ``ura_ports_checker``
+     - ``ura_ports``
+     - AXI4 R and B held until taken, RLAST on the burst length of the AR,
+       at most 32 reads and 32 writes outstanding on each side, AR and AW
+       taken while a slot is free, no W beat before its AW, the port records
+       to the scheduler held until taken, no ready towards the scheduler
+       while the link is down, APB without wait states, messages held until
+       taken, and every port quiet in reset and in the first cycle after it
+   * - ``ura_strm_checker``
+     - ``ura_prt_strm_in``, ``ura_prt_strm_out``
+     - AXI4-Stream beats and stream records held until taken, chunk sizes
+       within the slot kinds of the FEC mode, beats taken while the link is
+       down, and contiguous TKEEP with only a last beat short on the output
+   * - ``ura_vc_checker``
+     - ``ura_vc``
+     - credit conservation per channel against the peer depth loaded at
+       CONFIG, no dispatch without credit or while the link is down, an offer
+       withdrawn only at DOWN or CONFIG, no write to a full receive queue,
+       and per-channel order in both directions against shadow queues
+   * - ``ura_fmt_checker``
+     - ``ura_fmt``
+     - at most two records in flight and one slot per program, one-word
+       stream programs, the front flit kept until the retry unit takes it,
+       the credit block reserved only when a flit is opened and left zero,
+       the packing window within three flits, a zero tail with FEC on, a
+       window cleared by DOWN and no microcode ROM overrun
+   * - ``ura_rty_checker``
+     - ``ura_rty``
+     - at most 63 flits unacknowledged, the oldest pointer never past the
+       next sequence number, the expected sequence number stepping only on an
+       accepted flit, no write to the parser without room, a take only while
+       the lanes unit is ready, one port of the replay buffer per cycle, and
+       the replay state rules
+   * - ``ura_lan_checker``
+     - ``ura_lan``
+     - legal link state steps and status flags, the restart pulse only in
+       CONFIG, the peer values only on the step from CONFIG to ACTIVE, the
+       flit register handshake, marker words
+       and their period, unused lanes at zero, a width of 4, 8 or 16 lanes,
+       receive framing and no deskew FIFO overflow
+   * - ``ura_itg_checker``
+     - ``ura_itg_rx``
+     - the composite GF(2^8) logarithm of each FEC way against a direct
+       one, the two-stage valid pipeline and its clear at DOWN, results and
+       events that agree, and no FEC event with FEC off
+   * - ``ura_prs_checker``
+     - ``ura_prs``
+     - the payload FIFO (no write while full, count, head order, clear at
+       DOWN), one framing outcome per slot, padding that ends the flit, and
+       a halt after a protocol error
+
+Every assertion of the unit testbenches also runs at the top level, and none
+is left out. One rule needed care there. The scheduler gates its receive
+valids with ``lan_all_down``, so a stream record waiting at the output may
+vanish in the first cycle of DOWN, and the record hold rule of
+``ura_strm_checker`` accepts that. The stand-in scheduler of the stream
+unit testbench drops its record one cycle after DOWN instead, so only the
+top level (``csr_counters``) shows the case.
+
+The checkers cost simulation time. Built at ``-O1`` and run at the same time
+on the same machine, ``ber_1e5`` took 32.8 s of CPU time with the checkers
+and 23.3 s without, and ``stream_goodput_8`` took 39.2 s and 25.3 s (seed 1
+in both). Turning off only the property evaluation with
+``+verilator+noassert`` saves about a tenth of the CPU time, so most of the
+cost is in the counters and queues the checkers keep beside their properties,
+which run either way.
 
 Test plan
 ---------
