@@ -985,12 +985,16 @@ task automatic test_latency_all_kinds();
       source_a.probe_armed = 1;
       sink_b.probe_cycle = 0;
       sink_b.probe_armed = 1;
+      // One 40-byte beat, so the far sink's valid follows the slot's own flit
+      source_a.sparse = 0;
       source_a.queue_packet(40);
     end else begin
       source_b.probe_cycle = 0;
       source_b.probe_armed = 1;
       sink_a.probe_cycle = 0;
       sink_a.probe_armed = 1;
+      // One 40-byte beat, so the far sink's valid follows the slot's own flit
+      source_b.sparse = 0;
       source_b.queue_packet(40);
     end
     drain(DRAIN_TIMEOUT);
@@ -998,11 +1002,13 @@ task automatic test_latency_all_kinds();
       latency_probe("stream", 0, int'(URA_CHAN_STRM), source_a.probe_cycle, sink_b.probe_cycle, 1,
                     worst_tx, worst_rx);
       source_a.probe_armed = 0;
+      source_a.sparse = 1;
       sink_b.probe_armed = 0;
     end else begin
       latency_probe("stream", 1, int'(URA_CHAN_STRM), source_b.probe_cycle, sink_a.probe_cycle, 1,
                     worst_tx, worst_rx);
       source_b.probe_armed = 0;
+      source_b.sparse = 1;
       sink_a.probe_armed = 0;
     end
     repeat ($urandom_range(50, 200)) @(posedge clk);
