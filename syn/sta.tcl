@@ -156,7 +156,35 @@ proc report_all {tag out} {
   report_checks -path_delay min -corner fast -group_path_count 10 -fields {fanout cap slew} \
     -digits 3 > $reports/sta_${tag}_hold_fast.rpt
   report_setup $tag $out
+  report_inputs $tag $out
   report_hold $tag $out
+}
+
+# Worst path from each input port bus, slow corner. The SDC gives every input
+# 30% of the period, so a bus whose path runs deep here is one the PHY or host
+# timing eats into.
+proc report_inputs {tag out} {
+  set buses [dict create]
+  foreach port [get_ports -filter "direction == input"] {
+    set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+    if {$bus != "clk" && $bus != "rst_n"} {
+      dict lappend buses $bus $port
+    }
+  }
+  puts $out "== $tag: worst path from each input bus, slow corner"
+  puts $out [format "%-28s %9s %6s %6s  %s" input slack_ns cells levels end]
+  foreach bus [lsort [dict keys $buses]] {
+    set path_end [lindex [find_timing_paths -from [dict get $buses $bus] -path_delay max \
+      -corner slow -group_path_count 1] 0]
+    if {$path_end == ""} {
+      puts $out [format "%-28s %9s" $bus unconstrained]
+      continue
+    }
+    lassign [path_depth $path_end] cells levels
+    puts $out [format "%-28s %9s %6d %6d  %s" $bus [format_ns [get_property $path_end slack]] \
+      $cells $levels [signal_of [get_full_name [get_property $path_end endpoint]]]]
+  }
+  puts $out ""
 }
 
 set summary [open $reports/sta_summary.txt w]
