@@ -312,6 +312,15 @@ module ura_prt_regs
   assign irq = |(irq_status_q & irq_enable_q);
 
   // Counters
+  logic [URA_NUM_PHY_LANES-1:0][URA_FLIT_WORDS-1:0] lane_hits;
+
+  for (genvar l = 0; l < URA_NUM_PHY_LANES; l++) begin : g_lane_hits
+    for (genvar w = 0; w < URA_FLIT_WORDS; w++) begin : g_word
+      assign lane_hits[l][w] = itg_evt_q.word_corrected[w] &&
+          (word_lane_q[w] == URA_PHY_LANE_IDX_BITS'(l));
+    end
+  end
+
   always_comb begin
     count_add = '0;
     count_add[URA_CNT_FLITS_SENT] = URA_COUNTER_ADD_BITS'(rty_evt_q.flit_sent);
@@ -334,12 +343,12 @@ module ura_prt_regs
       count_add[URA_CNT_LANE_MARKER_ERR+l] = URA_COUNTER_ADD_BITS'(lan_evt_q.marker_err[l]);
     end
 
-    // Corrected words land on the physical lane that carried them. The adds
-    // are wide enough for all 16 words on one lane, whatever the map says.
-    for (int w = 0; w < URA_FLIT_WORDS; w++) begin
-      if (itg_evt_q.word_corrected[w]) begin
-        count_add[URA_CNT_LANE_CORR+int'(word_lane_q[w])] += URA_COUNTER_ADD_BITS'(1);
-      end
+    // Corrected words land on the physical lane that carried them. Each lane
+    // counts its hits with a population count, because a chain of indexed
+    // adds over the 16 words ran 56 logic levels deep. The adds are wide
+    // enough for all 16 words on one lane, whatever the map says.
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      count_add[URA_CNT_LANE_CORR+l] = URA_COUNTER_ADD_BITS'($countones(lane_hits[l]));
     end
 
     count_add[URA_CNT_STRM_IN_DROPS] = URA_COUNTER_ADD_BITS'(strm_in_drops_q);
