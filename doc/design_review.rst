@@ -135,7 +135,7 @@ complete adapter added rows 15 to 22.
        ``lan_rty_ready_t3`` a function of flops only. ``phy_tx_ready`` now
        reaches only the load enables of the lanes transmit registers, and an
        idle link still passes a flit straight into the flit register.
-     - ``tx_ready_throttle``; ``latency``; lanes unit testbench (ready at 1 in 2, 4 and 8 cycles and at random, every flit checked once and in order)
+     - ``tx_ready_throttle``; ``latency``; lanes unit testbench (ready at 1 in 2, 4 and 8 cycles and at random, every flit checked once and in order); ``make synth`` lists the worst path from each input: from ``phy_tx_ready`` it is 5 logic levels into the lanes transmit hold register, +8.71 ns at the slow corner
    * - 16
      - With a credit block due every 16 flits, back-to-back full stream chunks
        waited a cycle whenever a block was reserved, and that flit carried only

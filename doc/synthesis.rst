@@ -146,8 +146,9 @@ ports. Recovery checks at the ``RESET_B`` pins are listed on their own.
 Results
 -------
 
-Measured by ``make -C syn synth RTL_REV=d257af6``. Cell counts and areas are
-from Yosys with the typical library, and the area includes the SRAM macros.
+Measured by ``make -C syn synth RTL_REV=c60ca77``, the commit before the
+parser, stream port and ``LANE_CORR`` changes. Cell counts and areas are from
+Yosys with the typical library, and the area includes the SRAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -161,154 +162,89 @@ from Yosys with the typical library, and the area includes the SRAM macros.
      - WNS as synthesized (ns)
      - WNS buffered (ns)
    * - ``ura_ports``
-     - 133,791
-     - 1,760,000
-     - 12,873
+     - 316,456
+     - 4,070,000
+     - 26,235
      - 0
-     - 4.725
-     - 4.993
+     - -48.695
+     - -12.678
    * - ``ura_vc``
-     - 78,855
-     - 2,430,000
+     - 78,120
+     - 2,450,000
      - 8,511
      - 25
-     - 8.839
-     - 9.442
+     - -29.237
+     - 9.343
    * - ``ura_fmt``
-     - 38,231
-     - 533,000
-     - 2,081
+     - 69,575
+     - 768,000
+     - 2,634
      - 0
-     - 0.385
-     - 1.382
+     - -55.378
+     - 5.000
    * - ``ura_prs``
-     - 83,883
-     - 1,330,000
-     - 4,260
+     - 106,711
+     - 1,700,000
+     - 4,251
      - 0
-     - -36.255
-     - 1.905
+     - -25.876
+     - 2.836
    * - ``ura_itg``
-     - 52,956
-     - 662,000
+     - 30,864
+     - 426,000
      - 1,126
      - 0
-     - 2.263
-     - 6.217
+     - -21.327
+     - 6.686
    * - ``ura_rty``
-     - 4,313
+     - 4,306
      - 448,000
      - 138
      - 8
-     - 5.356
-     - 6.478
+     - -23.812
+     - 8.858
    * - ``ura_lan``
-     - 76,742
-     - 1,150,000
-     - 8,524
+     - 112,748
+     - 1,650,000
+     - 9,979
      - 0
-     - 1.575
-     - 3.085
+     - -1.379
+     - 5.769
    * - output ports
      -
      -
      -
      -
-     - 4.311
-     - 4.310
+     - -25.106
+     - 4.400
    * - ``ura_top``
-     - 468,771
-     - 8,310,000
-     - 37,513
+     - 718,780
+     - 11,500,000
+     - 52,874
      - 33
-     - -36.255
-     - 1.382
+     - -55.378
+     - -12.678
 
-Hold slack at the fast corner is 0.063 ns as synthesized and 0.184 ns after
-buffering. The ``rst_n`` recovery slack (10.3 ns) means little here, because
+Hold slack at the fast corner is 0.063 ns as synthesized and 0.254 ns after
+buffering. The ``rst_n`` recovery slack (10.1 ns) means little here, because
 the port has no driver and the reset net has no real buffer tree.
 
-As synthesized, 537 endpoints of ``ura_prs`` fail, all of them behind the
-payload FIFO read pointers (``u_fifo.read_ptr_q`` and ``read_next_ptr_q``),
-whose bits drive 683 to 1,004 loads each. The 33 ns clock-to-output delay of
-such a register is only a missing buffer tree, and the buffered pass meets
-timing everywhere. The ten worst buffered paths are these (one per register
-bus):
+As synthesized, the worst paths start at registers with thousands of loads
+(the link state into the formatter, the stream segment FIFO pointer into the
+chunker ring), which is a missing buffer tree. After buffering, one path
+fails: 1,024 ``LANE_CORR`` counter bits in ``u_ports/u_regs``, 246 cells and
+56 levels from ``itg_evt_q`` through 16 indexed adds per lane. Those adds are
+now a population count per lane, which has not been synthesized yet. The
+next worst buffered paths run from ``u_prs/frame_start_r5`` through the
+parser window into ``prs_vc_rec_r6`` (+2.84 ns), on the parser before its
+slot position moved into local flops.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 10 8 8 68
-
-   * - rank
-     - slack (ns)
-     - cells
-     - levels
-     - start and end
-   * - 1
-     - 1.382
-     - 66
-     - 27
-     - ``phy_tx_ready`` to ``u_fmt/u_pack.window_q``
-   * - 2
-     - 1.728
-     - 65
-     - 27
-     - ``phy_tx_ready`` to ``u_fmt/u_pack.slot_skip_q``
-   * - 3
-     - 1.815
-     - 63
-     - 28
-     - ``phy_tx_ready`` to ``u_fmt/u_pack.fill_q``
-   * - 4
-     - 1.897
-     - 63
-     - 28
-     - ``phy_tx_ready`` to ``u_fmt/u_pack.overflow_end_q``
-   * - 5
-     - 1.905
-     - 89
-     - 22
-     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/prs_vc_rec_r6``
-   * - 6
-     - 2.042
-     - 90
-     - 23
-     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/prs_vc_chan_r6``
-   * - 7
-     - 2.119
-     - 88
-     - 22
-     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/frame_pos_r5``
-   * - 8
-     - 2.152
-     - 88
-     - 21
-     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/u_fifo.count``
-   * - 9
-     - 2.161
-     - 89
-     - 21
-     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/u_fifo.read_next_ptr_q``
-   * - 10
-     - 2.257
-     - 89
-     - 23
-     - ``u_prs/u_fifo.read_next_ptr_q`` to ``u_prs/frame_state_r5``
-
-The cells column counts every cell on the path after the launching register,
-and the levels column leaves out the buffers. Two structures account for all
-ten. On the transmit side, ``phy_tx_ready`` enters 4.7 ns into the cycle and
-passes through ``lan_rty_ready_t3`` and the retry send decision into the
-formatter's packing window (ranks 1 to 4). On the receive side, the parser
-frames and extracts from the two oldest payload FIFO words, read through an
-8-to-1 multiplexer of 465-bit words, and the pop count it computes feeds the
-same pointers back (ranks 5 to 10).
-
-The margin of 1.4 ns is what placement and wiring have to fit into, and at
-this size they will take more. Registering ``phy_tx_ready`` in the lanes unit,
-so that ``lan_rty_ready_t3`` comes from a register, removes the input delay
-from the first group. A register stage for the FIFO head and next words ahead
-of the r5 framer, with duplicated read pointers, shortens the second.
+``sta_summary.txt`` also lists the worst path from each input bus. The
+transmit handshake input ``phy_tx_ready`` now reaches only the load enables
+of the lanes transmit registers, 5 logic levels deep (+8.71 ns buffered), so
+the packing window no longer sees it. The deepest input paths after
+buffering are from ``apb_paddr`` to ``apb_pslverr`` (+4.40 ns) and from
+``m_axis_tready`` into the stream output (+5.54 ns).
 
 Units on their own
 ------------------
@@ -356,6 +292,6 @@ What was not run
 
 Only synthesis and pre-placement timing were run. There was no floorplan,
 placement, clock tree, routing or parasitic extraction, no hold repair, no
-typical corner and no gate-level simulation of the netlist. At 469,000 cells
-and 8.3 mm2 the design is far past the size that the flow routes as one block,
+typical corner and no gate-level simulation of the netlist. At 719,000 cells
+and 11.5 mm2 the design is far past the size that the flow routes as one block,
 so a layout run will have to go unit by unit or at reduced sizes.

@@ -781,27 +781,27 @@ Test plan
        a share of W beats offered before their AW. Then short writes over
        256 IDs with slow responses, where each host must reach 32 writes
        outstanding
-     - not run yet
+     - passes
    * - ``writes_narrow_strobes``
      - FIXED, INCR and WRAP writes at every size up to 16 bytes with random
        strobes inside the active byte lanes (all-clear beats included), and
        150 more narrow writes per side
-     - not run yet
+     - passes
    * - ``reads_writes_both_ways``
      - 300 reads and 300 writes from each side at once with backpressure
-     - not run yet
+     - passes
    * - ``stream_random``
      - 260 packets of 1 to 3,000 bytes each way with sparse ``tkeep``, null
        beats and empty ``tlast`` beats, source gaps and sink stalls, then 80
        dense packets
-     - not run yet
+     - passes
    * - ``messages``
      - 800 messages each way with random gaps and stalls, then without
-     - not run yet
+     - passes
    * - ``all_traffic``
      - reads, writes, packets and messages both ways at once with
        backpressure on every channel
-     - not run yet
+     - passes
    * - ``reset_each_side_all_traffic``
      - each adapter reset alone in mid-traffic of every kind with its own
        host, memory, stream and message models, three times (a random side,
@@ -810,21 +810,21 @@ Test plan
        complete with SLVERR or be dropped. The peer must drain with SLVERR,
        read DOWN with ``IRQ_STATUS.LINK_DOWN`` set and leave no packet open
        at its sink. Traffic of every kind after link-up
-     - not run yet
+     - passes
    * - ``down_all_ports``
      - ``ura_link_down`` on one side while reads and writes are outstanding
        at both hosts and both sinks are inside a packet, three rounds. Every
        outstanding transaction completes, with SLVERR after DOWN on all read
        beats, open packets end with ``tlast``, and transfers offered while
        DOWN complete with SLVERR or are dropped. Traffic after link-up
-     - not run yet
+     - passes
    * - ``write_orphan_down``
      - 64- to 256-beat writes with the far memory holding AWREADY and WREADY
        low most of the time, and the link taken DOWN while each memory is
        inside a burst and has an AW on AWVALID, three rounds. The AW must stay
        until taken, every started burst must be finished with beats whose
        strobes are all clear, and writes after link-up must land correctly
-     - not run yet
+     - passes
    * - ``stream_goodput_16``, ``stream_goodput_8``, ``stream_goodput_4``
      - dense back-to-back packets of 64, 256, 1,024 and 4,096 bytes at one
        width, 2.048 and 0.512 Gb/s, FEC on and off, one direction and both.
@@ -832,16 +832,43 @@ Test plan
        of warm-up, against the payload capacity of 52 or 58 bytes times the
        flit rate of the lane ready strobe (marker beats count as capacity).
        Fails if a figure for 1 KB or longer is below 95%
-     - not run yet
+     - passes
    * - ``latency_all_kinds``
      - idle link, FEC on, 16 lanes, markers running. AR, R, AW, W, B, a
        40-byte packet and a message in both directions, from the near port's
        valid to the first PHY word of the flit carrying the slot (target 6)
        and from the last-arriving lane word of that flit to the far port's
        valid (target 8), four probes timed at a marker beat. Then an AR and a
-       message offered together at 1.024 Gb/s so that they share a flit, for
-       the receive latency of a second slot
-     - not run yet
+       message offered 0 to 3 cycles apart at 1.024 and 0.512 Gb/s until four
+       pairs have shared a flit, for the receive latency of a second slot
+     - passes, every kind 5 cycles to the PHY (6 at a marker beat) and 7
+       from it, the second slot 8
+   * - ``csr_access``
+     - every register against its reset value on both adapters, unmapped
+       addresses answered with PSLVERR, writable fields read back, read-only
+       registers unchanged, parser table writes refused while the link is up
+       or past the slot limit, and ``IRQ_STATUS`` write-one-to-clear with
+       ``irq`` following status and enable
+     - passes
+   * - ``csr_counters``
+     - exact counts of corrected symbols per way and per physical lane,
+       uncorrectable and CRC-only flits, NAKs and replays from errors the
+       channel injects, the stream and message drop counters around a DOWN,
+       and a protocol error with its interrupt
+     - passes
+   * - ``reset_first_cycle``
+     - each adapter held in reset with a transfer offered on every port
+       (every ready and valid low, ``irq`` low, PHY words zero), then an AXI
+       read and write, a packet, a message and an APB read in the first cycle
+       after reset, and traffic after link-up
+     - passes
+   * - ``soak_mixed``
+     - reads, writes, packets with random ``tkeep`` and messages both ways
+       with backpressure, bit errors at 1e-5 and short bursts, and four
+       rounds each of a lane failure (repaired or degraded), a DOWN from a
+       random side and a reset of a random side, in random order, ending
+       drained and ACTIVE with every counter checked
+     - passes
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
 With the parser finishing a flit in the same cycle as its last slot when NOP
@@ -864,5 +891,6 @@ and the value seen. ``make test`` without ``TEST`` runs the list in
 ``dv/tests/regress.list``, which holds a few seeds of every test. The latency
 and ``ber_1e5`` tests also print ``METRIC`` lines that the regression script
 collects. A test that fails and is not yet fixed stays in the list and gets a
-line in ``dv/tests/known_issues.list`` (the test name and the reason after a
-``#``), so the regression reports it as known without failing.
+line in ``dv/tests/known_issues.list`` (the test name, the seed, ``dense``
+if only the dense build fails, and the reason), so the regression reports it
+as known without failing.

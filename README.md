@@ -56,12 +56,13 @@ byte on the lanes. What works today:
   `sw/ura_regs.h`;
 - the VC scheduler with weighted round robin, absolute credit accounting and
   receive queues in SRAM macros behind the RAM wrapper;
-- the microcoded formatter with one-word default programs for every record
-  kind in both FEC modes, a three-payload packing window, and a second,
-  bit-dense format set that runs the whole top-level regression in its own
-  build;
-- the table-driven parser with a shifting payload FIFO, framer and eight
-  extractors;
+- the microcoded formatter, whose entry point is picked by record kind, so
+  every program of the default set and of a second, bit-dense format set is
+  one word; a three-payload packing window; the dense set runs the whole
+  top-level regression in its own build;
+- the table-driven parser with a shifting payload FIFO, a framer that keeps
+  the slot position and the framing half of the table in local registers,
+  and eight extractors;
 - CRC-32, FEC encoding and the composite-field FEC decoder that corrects one
   symbol per way;
 - go-back-N retry with piggybacked ACKs, NAKs, ACK timeouts and a replay
@@ -69,7 +70,9 @@ byte on the lanes. What works today:
 - training with bring-up through single bit errors, deskew of up to 3 cycles,
   CONFIG exchange, markers at fixed beat positions, lane reversal, spare
   repair, degrade to 8 and 4 lanes under traffic, recovery, and a link-down
-  notice to the peer.
+  notice to the peer;
+- every bound assertion checker of `dv/sva` in both adapters of the
+  top-level testbench, as well as in the unit testbenches.
 
 The block is not yet complete: see Known issues.
 
@@ -105,16 +108,18 @@ the packages and runs lint, elab and test.
 | --- | --- | --- | --- |
 | idle-link latency, AR valid to PHY, FEC on, 16 lanes | at most 6 cycles | 5 cycles (6 when a marker beat is due) | `make test TEST=latency SEED=1` |
 | idle-link latency, PHY to ARVALID | at most 8 cycles | 7 cycles | `make test TEST=latency SEED=1` |
-| idle-link latency, every record kind, first and second slot of a flit | at most 6 and 8 cycles | AR, AW, R, B and message 5 cycles to the PHY and 7 from it; W 7 to the PHY; stream 13 to 14 to the PHY and 10 from it (targets missed for W and stream); the second slot of a flit was not measured | `make test TEST=latency_all_kinds SEED=1` |
-| damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 99.82% of 1,109 (seed 1), 99.91% of 1,105 (seed 2), none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
+| idle-link latency, every record kind (AR, AW, W, R, B, stream, message), 2.048 Gb/s per lane, both format sets | at most 6 and 8 cycles | 5 cycles to the PHY (6 when a marker beat is due) and 7 from it for every kind; the second slot of a flit 8 from the PHY (4 shared flits) | `make test TEST=latency_all_kinds SEED=1` |
+| the same at 1.024 and 0.512 Gb/s per lane (reported only) | none stated | AR and message 8 to 10 cycles to the PHY at 1.024 Gb/s and 14 to 18 at 0.512 Gb/s, 7 to 8 from it | `make test TEST=latency_all_kinds SEED=1` |
+| damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 99.82% of 1,101 (seed 1) and 99.91% of 1,109 (seed 2) in the default build, 100.00% of 1,109 and 1,104 in the dense build, none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
 | stream goodput, 1 KB and 4 KB packets, 16 lanes, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways | at least 95% of payload capacity | 95.8% to 97.7% over every configuration | `make test TEST=stream_goodput_16 SEED=1` |
-| the same at 8 lanes | at least 95% | 95.8% to 97.7% over every configuration (lowest: both ways, 0.512 Gb/s, FEC on, 1 KB) | `make test TEST=stream_goodput_8 SEED=1` |
+| the same at 8 lanes | at least 95% | 95.8% to 97.8% over every configuration (lowest: both ways, 0.512 Gb/s, FEC on, 1 KB) | `make test TEST=stream_goodput_8 SEED=1` |
 | the same at 4 lanes | at least 95% | 95.8% to 97.7% over every configuration | `make test TEST=stream_goodput_4 SEED=1` |
-| stream goodput, 64 and 256-byte packets (reported only) | none | about 83% and 93 to 94% | `make test TEST=stream_goodput_16 SEED=1` |
-| setup slack at 64 MHz, slow corner, before placement, parser alone | no negative slack | -7.61 ns as synthesized, +2.14 ns after fanout buffering (101,411 cells) | `make -C syn synth TOP=ura_prs` |
-| setup slack, whole design | no negative slack | not measured on this commit (see Known issues); +1.38 ns after buffering on an earlier commit | `make synth` |
+| stream goodput, 64 and 256-byte packets (reported only) | none | 81.8% to 83.7% and 92.7% to 94.0% over the three widths | `make test TEST=stream_goodput_16 SEED=1` |
+| setup slack at 64 MHz, slow corner, before placement, parser alone | no negative slack | -11.03 ns as synthesized, +4.26 ns after fanout buffering (126,259 cells); the earlier structure gave -7.61 and +2.14 ns | `make -C syn synth TOP=ura_prs` |
+| setup slack, whole design, slow corner, after fanout buffering | no negative slack | -12.68 ns on the commit before this one's parser, stream and counter changes, from one path: the per-lane `LANE_CORR` adds (56 logic levels), since rewritten as a population count per lane and not yet re-synthesized; every other unit +2.84 ns (parser) to +9.34 ns; hold +0.25 ns at the fast corner | `make synth` |
+| deepest path from `phy_tx_ready`, same run | registers only | 5 logic levels to the lanes transmit hold register, +8.71 ns | `make synth` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 259 k states, no error | `make model` |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 27 rows after three left the table with their lines (M09, M19, M20): 24 killed by their unit testbenches, 2 proved equivalent with eqy (`dv/mutants/eqy.py`), 1 waived with its reason (`dv/mutants/waived.txt`) | `make mutants` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 27 rows after three left the table with their lines (M09, M19, M20): 23 killed by their unit testbenches, 2 proved equivalent with eqy (`dv/mutants/eqy.py`), 2 waived with their reasons (`dv/mutants/waived.txt`) | `make mutants` |
 | CI run (lint, elab, test, mutants) on an 8-core machine | about 10 minutes | not yet measured on an idle machine; a clean run beside other jobs took about 20 minutes to the end of the tests | `.ci/run` |
 
 Placement, routing, the fast-corner hold check after placement and the
@@ -125,39 +130,32 @@ gate-level simulation (`make pnr`) have not been run.
 Features not built yet:
 
 - Coverage, formal proofs and `make pnr` are not set up.
-- The bound assertion checkers run in the unit testbenches only, not in the
-  top-level testbench.
 
 Known weaknesses:
 
-- Idle-link latency misses the 6-cycle budget for W (7 cycles to the PHY)
-  and for stream chunks (13 to 14 cycles to the PHY and 10 from it), and the
-  second slot of a flit was not measured (`latency_all_kinds`).
-- After a link DOWN with every port busy, and after a reset of one adapter
-  in mid-traffic, a stream sink sees a zero byte where the model expects
-  data (`down_all_ports`, `reset_each_side_all_traffic`); not yet settled
-  whether the design or the model is wrong.
-- The whole design was not synthesized on this commit. A run before the last
-  change stopped in Yosys because the stream segment FIFO (8 entries of 585
-  bits) was inferred as a memory over the flow's 4,096-bit limit. The FIFO
-  now keeps each entry in its own register, and a synthesis of it alone
-  infers no memory, but `make synth` has not been run again, so the
-  whole-design slack and the depth of the `phy_tx_ready` path are not
-  measured.
-- The parser misses 64 MHz before repair buffering (-7.61 ns, from the slot
-  position decode); it meets it after buffering. Keeping the slot position
-  and the framing fields of the table in local flops is the planned fix.
-- A NULL flit with a credit block sent just before the lanes unit leaves
-  ACTIVE is dropped with the lanes flit registers, while the retry unit
-  counts it as sent, so the credit-block rule can be broken once after a
-  recovery (`degrade_16_to_8`, seed 1, dense build).
-- The dense format set reaches its short AR and AW forms through a
-  compare-branch, so an AR can take 9 cycles to the PHY in the dense build.
-  The 6-cycle budget is met by the default set.
-- If three or more lanes in use stick at zero while fewer than three good
-  lanes carry markers, the receiver takes it as the peer going DOWN.
+- Timing. The whole design has not been synthesized on this commit. The last
+  whole-design run, on the commit before the parser, stream and counter
+  changes, is in the table above. Its one failing path (the `LANE_CORR`
+  adds) has been rewritten but not re-timed. The parser
+  alone still misses 64 MHz before repair buffering (-11.03 ns, from the
+  payload FIFO's next-flit credit flag through the strip select), and meets
+  it after buffering (+4.26 ns). This is the third structure tried, so the
+  miss stays listed with that figure. The next step is to register the next
+  payload's credit flag and presence in the FIFO, as is done for the head.
+- The stream front ends were restructured for latency (one-cycle compaction
+  and an idle fast path at the input, the output beat loaded straight from
+  the record). A synthesis of the ports unit on that RTL did not finish, so
+  their paths from `s_axis_*` and `m_axis_tready` have not been timed.
+- Every program of both ROM images is now one word without a branch, so
+  the formatter's sequencer for multi-word and branching programs is run by
+  no test: the testbenches cannot load another ROM image, and mutant M18 in
+  that logic is waived for this reason.
+- At 1.024 and 0.512 Gb/s per lane the transmit latency of a lone record
+  grows to 8 to 10 and 14 to 18 cycles (`latency_all_kinds`). The 6-cycle
+  target is met at 2.048 Gb/s per lane, the rate the budget was planned for.
 - A payload crafted to look like link-down notice words in the first marker
-  period of RECOVERY could take the link DOWN.
+  period after a side leaves ACTIVE could take that side DOWN. The exact
+  condition is in `doc/lanes.rst`.
 - Stream packets of 256 bytes reach about 94% of payload capacity (the target
   applies from 1 KB).
 
