@@ -82,14 +82,20 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default=" ".join(SHARE))
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--count", default="", help="rows per unit for a later draw, as unit=n,unit=n")
     args = parser.parse_args()
+    counts = dict(SHARE)
+    for item in filter(None, args.count.split(",")):
+        unit, _, number = item.partition("=")
+        counts[unit] = int(number)
 
     existing = open(TABLE).read().splitlines()[1:] if os.path.exists(TABLE) else []
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
-    next_id = len(existing) + 1
+    # Rows that left the table keep their ids, so numbering goes on from the highest
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     new_rows = []
     for unit in args.units.split():
-        want = SHARE[unit]
+        want = counts[unit]
         pool = shuffled(candidates(unit), f"{args.seed}-{unit}")
         control = [c for c in pool if CONTROL_WORDS.search(c[2].split("//")[0])]
         data = [c for c in pool if c not in control]
