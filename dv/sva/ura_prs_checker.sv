@@ -12,6 +12,9 @@ module ura_prs_checker
     input logic [URA_PRS_POP_BITS-1:0] fifo_pop_r5,
     input ura_prs_flit_t head_flit_r5,
     input ura_prs_flit_t next_flit_r5,
+    input logic fifo_head_present_r5,
+    input logic fifo_next_present_r5,
+    input logic [URA_PRS_STRIP_COPIES-1:0] next_strip_r5,
     input logic frame_r5,
     input logic slot_nop_r5,
     input logic take_r5,
@@ -67,6 +70,19 @@ module ura_prs_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) lan_all_down |=> fifo_count_r5 == '0)
   else $error("payload FIFO not cleared by link down");
+
+  // Registered presence flags and credit strip copies
+  logic next_strip_expected;
+  assign next_strip_expected = next_flit_r5.credit && (fifo_count_r5 > URA_PRS_COUNT_BITS'(1));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_head_present_r5 == (fifo_count_r5 != '0) &&
+      fifo_next_present_r5 == (fifo_count_r5 > URA_PRS_COUNT_BITS'(1)))
+  else $error("payload FIFO presence flags disagree with the count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_strip_r5 == {URA_PRS_STRIP_COPIES{next_strip_expected}})
+  else $error("credit strip copies disagree with the next payload");
 
   // Order through the shifting entries
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,6 +197,9 @@ bind ura_prs ura_prs_checker u_ura_prs_checker (
     .fifo_pop_r5(fifo_pop_r5),
     .head_flit_r5(head_flit_r5),
     .next_flit_r5(next_flit_r5),
+    .fifo_head_present_r5(fifo_head_present_r5),
+    .fifo_next_present_r5(fifo_next_present_r5),
+    .next_strip_r5(next_strip_r5),
     .frame_r5(frame_r5),
     .slot_nop_r5(slot_nop_r5),
     .take_r5(take_r5),

@@ -56,9 +56,14 @@ module ura_prs
   ura_prs_flit_t head_flit_r5;
   /* verilator lint_on UNUSEDSIGNAL */
   ura_prs_flit_t next_flit_r5;
+  /* verilator lint_off UNUSEDSIGNAL */  // the framer reads the registered presence flags instead
   logic [URA_PRS_COUNT_BITS-1:0] fifo_count_r5;
+  /* verilator lint_on UNUSEDSIGNAL */
   pop_e fifo_pop_r5;
   logic fifo_head_credit_r5;
+  logic fifo_head_present_r5;
+  logic fifo_next_present_r5;
+  logic [URA_PRS_STRIP_COPIES-1:0] next_strip_r5;
 
   assign rty_prs_flit_r4 = '{credit: rty_prs_credit_r4, payload: rty_prs_payload_r4};
 
@@ -73,6 +78,9 @@ module ura_prs
       .head_flit(head_flit_r5),
       .next_flit(next_flit_r5),
       .head_credit_next(fifo_head_credit_r5),
+      .head_present(fifo_head_present_r5),
+      .next_present(fifo_next_present_r5),
+      .next_strip(next_strip_r5),
       .count(fifo_count_r5)
   );
 
@@ -177,21 +185,29 @@ module ura_prs
   assign head_room_r5 = URA_PRS_SUM_BITS'(payload_bytes_r5 - slot_pos_r5);
   assign straddle_base_r5 = URA_PRS_SUM_BITS'(payload_bytes_r5) - URA_PRS_SUM_BITS'(next_skip_r5);
   assign two_room_r5 = head_room_r5 + straddle_base_r5;
-  assign head_ready_r5 = (fifo_count_r5 != '0) && !frame_halt_r5 && !lan_all_down;
-  assign next_ready_r5 = (fifo_count_r5 > URA_PRS_COUNT_BITS'(1));
+  assign head_ready_r5 = fifo_head_present_r5 && !frame_halt_r5 && !lan_all_down;
+  assign next_ready_r5 = fifo_next_present_r5;
 
   // Two-payload window starting at the slot
   logic [URA_PAYLOAD_BITS-1:0] next_bits_r5;
   logic [URA_PRS_WINDOW_BYTES-1:0][7:0] joined_bytes_r5;
   logic [URA_PRS_REACH_BITS-1:0] window_bits_r5;
 
-  // The strip select is qualified with the next flit being present, which
-  // also keeps the credit flag flop from driving the whole word by itself.
-  logic next_strip_r5;
+  // Credit block strip. The select is the credit flag of a present next
+  // payload, registered in the FIFO with one copy per two bytes, so no
+  // select drives more than 16 multiplexers.
+  for (genvar byte_index = 0; byte_index < URA_PAYLOAD_MAX_BYTES; byte_index++) begin : g_strip
+    localparam int unsigned COPY = byte_index / URA_PRS_STRIP_BYTES;
+    logic [7:0] stripped_byte;
 
-  assign next_strip_r5 = next_flit_r5.credit && next_ready_r5;
-  assign next_bits_r5 = next_strip_r5 ? (next_flit_r5.payload >> (URA_CREDIT_BYTES * 8))
-                                      : next_flit_r5.payload;
+    if (byte_index + URA_CREDIT_BYTES < URA_PAYLOAD_MAX_BYTES) begin : g_move
+      assign stripped_byte = next_flit_r5.payload[8*(byte_index+URA_CREDIT_BYTES)+:8];
+    end else begin : g_past
+      assign stripped_byte = '0;
+    end
+    assign next_bits_r5[8*byte_index+:8] = next_strip_r5[COPY] ? stripped_byte
+                                                               : next_flit_r5.payload[8*byte_index+:8];
+  end
 
   // With FEC on the next payload starts at byte 52 and the window ends at byte 110
   for (genvar byte_index = 0; byte_index < URA_PRS_WINDOW_BYTES; byte_index++) begin : g_join

@@ -13,6 +13,9 @@ module ura_prs_fifo
     output ura_prs_flit_t head_flit,
     output ura_prs_flit_t next_flit,
     output logic head_credit_next,
+    output logic head_present,
+    output logic next_present,
+    output logic [URA_PRS_STRIP_COPIES-1:0] next_strip,
     output logic [URA_PRS_COUNT_BITS-1:0] count
 );
 
@@ -76,6 +79,71 @@ module ura_prs_fifo
       count_q <= '0;
     end else begin
       count_q <= count_pushed - URA_PRS_COUNT_BITS'(pop_count);
+    end
+  end
+
+  // Presence of head and next, and the credit strip select of next, for the
+  // following cycle. They are formed for every pop count from the count and
+  // the write, so the pop count only selects, and the count flop no longer
+  // fans out into the framer and the join multiplexers.
+  logic [POP_OPTIONS-1:0] head_after;
+  logic [POP_OPTIONS-1:0] next_after;
+  logic [POP_OPTIONS-1:0] strip_after;
+  logic head_present_next;
+  logic next_present_next;
+  logic next_strip_next;
+
+  for (genvar pop = 0; pop < POP_OPTIONS; pop++) begin : g_after
+    assign head_after[pop]  = (count_pushed > URA_PRS_COUNT_BITS'(pop));
+    assign next_after[pop]  = (count_pushed > URA_PRS_COUNT_BITS'(pop + 1));
+    assign strip_after[pop] = next_after[pop] && candidate[pop][1].credit;
+  end
+
+  always_comb begin
+    case (pop_count)
+      2'd1: begin
+        head_present_next = head_after[1];
+        next_present_next = next_after[1];
+        next_strip_next   = strip_after[1];
+      end
+      2'd2: begin
+        head_present_next = head_after[2];
+        next_present_next = next_after[2];
+        next_strip_next   = strip_after[2];
+      end
+      default: begin
+        head_present_next = head_after[0];
+        next_present_next = next_after[0];
+        next_strip_next   = strip_after[0];
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_present <= 1'b0;
+      next_present <= 1'b0;
+    end else if (clear) begin
+      head_present <= 1'b0;
+      next_present <= 1'b0;
+    end else begin
+      head_present <= head_present_next;
+      next_present <= next_present_next;
+    end
+  end
+
+  // Synthesis merges register bits with the same input, even within one
+  // keep block, so every strip copy gets its own block.
+  for (genvar copy = 0; copy < URA_PRS_STRIP_COPIES; copy++) begin : g_strip
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_strip[copy] <= 1'b0;
+      end else if (clear) begin
+        next_strip[copy] <= 1'b0;
+      end else begin
+        next_strip[copy] <= next_strip_next;
+      end
     end
   end
 

@@ -7,6 +7,11 @@ package ura_prs_pkg;
   localparam int unsigned URA_PRS_COUNT_BITS = $clog2(URA_PRS_FIFO_DEPTH + 1);
   localparam int unsigned URA_PRS_POP_BITS = 2;
 
+  // Credit strip of the next payload, one select copy per two bytes
+  localparam int unsigned URA_PRS_STRIP_BYTES = 2;
+  localparam int unsigned URA_PRS_STRIP_COPIES =
+      (URA_PAYLOAD_MAX_BYTES + URA_PRS_STRIP_BYTES - 1) / URA_PRS_STRIP_BYTES;
+
   // Framing arithmetic
   localparam int unsigned URA_PRS_TYPE_BITS = $bits(ura_slot_type_e);
   localparam int unsigned URA_PRS_POS_BITS = $clog2(URA_PAYLOAD_MAX_BYTES + 1);
