@@ -9,9 +9,11 @@ export VERILOG_DEFINES = -D URA_SRAM_MACROS
 export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
 
 # slang reads the SystemVerilog. Without -noabc the generic pass turns adders
-# into ripple chains before the speed script maps them.
+# into ripple chains before the speed script maps them. The SAT-based sharing
+# pass ran for over 50 minutes on the stream ports without finishing, so it
+# is turned off.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+export SYNTH_ARGS = -noabc -noshare
 
 # Unit modules keep their boundary so that cells and slack can be reported per
 # unit. This costs optimization across unit ports only.
