@@ -10,8 +10,8 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
 
 # slang reads the SystemVerilog. Without -noabc the generic pass turns adders
 # into ripple chains before the speed script maps them. The SAT-based sharing
-# pass ran for over 50 minutes on the stream ports without finishing, so it
-# is turned off.
+# pass is turned off, because on the whole design it ran for 55 minutes
+# without finishing.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -noshare
 
