@@ -749,8 +749,35 @@ again on both sides.
 Registers
 ---------
 
-Registers are 32 bits wide on the APB port. Reads of reserved bits return zero.
-An access to an address not listed gets PSLVERR.
+Registers are 32 bits wide on the APB port. Reads of reserved bits return zero,
+and writes to them are ignored. Every access completes with zero wait states,
+and PSLVERR is given only in the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 38
+
+   * - access
+     - PSLVERR
+     - effect
+   * - read or write of an address not listed in the map
+     - yes
+     - none, a read returns zero
+   * - write to a read-only register (``ID``, ``LINK_STATUS``, ``LANE_GOOD``, ``LANE_LOCKED``)
+     - no
+     - none
+   * - write to a counter
+     - no
+     - clears the counter
+   * - write to the parser table while ``LINK_STATUS.STATE`` is not DOWN
+     - yes
+     - none
+   * - ``PRS_CTRL`` write with ``LEN_BASE`` over 58
+     - yes
+     - none
+   * - any other read or write
+     - no
+     - as listed in the map
 
 .. list-table::
    :header-rows: 1
@@ -842,11 +869,18 @@ An access to an address not listed gets PSLVERR.
      - field ``f`` (0 to 7): [8:0] ``OFFSET``, [21:16] ``WIDTH_M1``, [31] ``EN``
 
 The parser table resets to zero, so every entry is invalid until firmware
-writes it. A write to the table while ``LINK_STATUS.STATE`` is not DOWN gets
-PSLVERR and changes nothing, as does a ``PRS_CTRL`` write with ``LEN_BASE``
-over 58. A counter write in the same cycle as one of its events clears the
+writes it. A counter write in the same cycle as one of its events clears the
 counter and the event is not counted. ``IRQ_STATUS`` bits set by an event in
 the same cycle as a write of 1 to them stay set.
+
+A received flit that is dropped as damaged counts in exactly one of
+``FEC_UNCORR`` and ``CRC_ERR``. ``FEC_UNCORR`` counts flits in which the FEC
+decoder marks at least one way uncorrectable. Such a flit is not counted in
+``CRC_ERR``, although its CRC will normally fail too. ``CRC_ERR`` counts flits
+whose decode passed (no error, or every error corrected) or that arrived with
+FEC off, and whose CRC then failed. ``FEC_CORR_WAYn`` counts every flit in which
+way n was corrected, including one that is then dropped for another way or for
+its CRC.
 
 Firmware calls
 --------------

@@ -845,14 +845,16 @@ Test plan
        from it, the second slot 8
    * - ``csr_access``
      - every register against its reset value on both adapters, unmapped
-       addresses answered with PSLVERR, writable fields read back, read-only
-       registers unchanged, parser table writes refused while the link is up
+       addresses answered with PSLVERR with the link DOWN and ACTIVE, writable
+       fields read back, writes to read-only registers completed without
+       PSLVERR and ignored, parser table writes refused while the link is up
        or past the slot limit, and ``IRQ_STATUS`` write-one-to-clear with
        ``irq`` following status and enable
      - passes
    * - ``csr_counters``
      - exact counts of corrected symbols per way and per physical lane,
-       uncorrectable and CRC-only flits, NAKs and replays from errors the
+       uncorrectable flits in ``FEC_UNCORR`` only, CRC-only flits (also with
+       one way corrected) in ``CRC_ERR`` only, NAKs and replays from errors the
        channel injects, the stream and message drop counters around a DOWN,
        and a protocol error with its interrupt
      - passes

@@ -1179,12 +1179,10 @@ task automatic csr_check_read_write(int side);
     csr_write(side, addr, reset_value, 1'b0, "read-write register");
   end
 
-  // Read-only registers keep their value under writes. The spec leaves PSLVERR open for them.
+  // Read-only registers ignore writes, without PSLVERR
   foreach (read_only[k]) begin
-    logic [31:0] unused;
-    bit slverr;
     csr_read(side, read_only[k], previous);
-    csr_bus(side, read_only[k], 1'b1, $urandom, unused, slverr);
+    csr_write(side, read_only[k], $urandom, 1'b0, "read-only register");
     csr_expect(side, read_only[k], '1, previous, "read-only register after a write");
   end
   for (int i = 0; i < int'(COUNTERS); i++) begin
@@ -1269,10 +1267,15 @@ task automatic test_csr_access();
     csr_check_reset_values(side);
   end
 
-  // Link up: status, and the table refuses writes
+  // Link up: status, read-only writes ignored, unmapped addresses and the table refused
   link_up_both(URA_FEC_SSC3);
   for (int side = 0; side < SIDES; side++) begin
     csr_expect(side, REG_LINK_STATUS, '1, 32'h0000_0104, "LINK_STATUS at 16 lanes with FEC");
+    csr_write(side, REG_LINK_STATUS, 32'h0000_0000, 1'b0, "LINK_STATUS while the link is up");
+    csr_write(side, REG_ID, $urandom, 1'b0, "ID while the link is up");
+    csr_expect(side, REG_LINK_STATUS, '1, 32'h0000_0104, "LINK_STATUS after a write");
+    csr_expect(side, REG_ID, '1, ID_VALUE, "ID after a write");
+    csr_check_unmapped(side);
     csr_expect(side, REG_LANE_GOOD, 32'hFFFC_FFFF, 32'h0000_FFFF, "LANE_GOOD");
     csr_expect(side, REG_LANE_LOCKED, 32'hFFFC_FFFF, 32'h0000_FFFF, "LANE_LOCKED");
     csr_expect(side, REG_IRQ_STATUS, '1, IRQ_BIT_LINK_UP, "IRQ_STATUS after link-up");
@@ -1427,10 +1430,11 @@ task automatic count_corrections(int dir, int flits, int bytes[$]);
            flits, bytes);
 endtask
 
-// One DATA flit lost at a time, each replayed before the next
-task automatic count_lost_data(int dir, int flits, int bytes[$], bit fec_detects);
+// One DATA flit lost at a time, each replayed before the next. A damaged flit
+// counts in FEC_UNCORR when the decoder gives up and in CRC_ERR otherwise.
+task automatic count_lost_data(int dir, int flits, int bytes[$], bit fec_detects,
+                               int corrected_way = -1);
   int rx;
-  logic [31:0] crc_errors;
   rx = 1 - dir;
   csr_clear_counters();
   for (int k = 0; k < flits; k++) begin
@@ -1439,22 +1443,13 @@ task automatic count_lost_data(int dir, int flits, int bytes[$], bit fec_detects
     drain(DRAIN_TIMEOUT);
     aims_off();
   end
-  if (fec_detects) begin
-    csr_expect_counter(rx, CNT_FEC_UNCORR, longint'(flits));
-
-    // The spec leaves open whether a flit dropped for FEC also counts as a CRC failure
-    csr_read(rx, csr_counter_addr(CNT_CRC_ERR), crc_errors);
-    if (crc_errors != 0 && crc_errors != 32'(flits)) begin
-      tb_fail($sformatf("side %s CRC_ERR %0d after %0d uncorrectable flits", side_name(rx),
-                        crc_errors, flits));
-    end
-    $display("side %s: %0d uncorrectable flits counted, CRC_ERR %0d", side_name(rx), flits,
-             crc_errors);
-  end else begin
-    csr_expect_counter(rx, CNT_CRC_ERR, longint'(flits));
-    csr_expect_counter(rx, CNT_FEC_UNCORR, 0);
+  csr_expect_counter(rx, CNT_FEC_UNCORR, fec_detects ? longint'(flits) : 0);
+  csr_expect_counter(rx, CNT_CRC_ERR, fec_detects ? 0 : longint'(flits));
+  for (int w = 0; w < URA_FEC_WAYS; w++) begin
+    csr_expect_counter(rx, CNT_FEC_CORR_WAY0 + w, (w == corrected_way) ? longint'(flits) : 0);
   end
-  for (int w = 0; w < URA_FEC_WAYS; w++) csr_expect_counter(rx, CNT_FEC_CORR_WAY0 + w, 0);
+  $display("side %s: %0d lost flits counted in %s only", side_name(rx), flits,
+           fec_detects ? "FEC_UNCORR" : "CRC_ERR");
   csr_expect_counter(rx, CNT_NAK_SENT, longint'(flits));
   csr_expect_counter(rx, CSR_SEQ_GAPS, 0);
   csr_expect_counter(rx, CSR_DUP_DROPS, 0);
@@ -1510,6 +1505,10 @@ task automatic test_csr_counters();
   crc_only_bytes(bytes);
   count_lost_data(0, 5, bytes, 0);
   count_lost_data(1, 6, bytes, 0);
+
+  // A corrected way does not save a flit whose CRC still fails
+  bytes.push_back(22);
+  count_lost_data(0, 4, bytes, 0, 1);
 
   // None of these errors sets a status bit
   status = '{32'h0, 32'h0};
