@@ -64,6 +64,8 @@ The entries shift toward entry 0 on a pop, and a write lands at the first free e
 The framer therefore reads them straight from flops.
 Reading them through pointers instead would take two 8-to-1 multiplexers of 465-bit words, and each pointer flop would drive about 1,000 select inputs.
 Each entry now has three candidates formed from registered state and the write (stay, move up by one, move up by two), and the pop count, which is the last thing the framer decides, only selects among them.
+The FIFO also registers, for the following cycle, whether a head and a next payload are present and the strip select of the next payload (its credit flag while it is present).
+The strip select is kept in 29 copies, one per two bytes of the next payload, so the framer never reads the count or the credit flag of entry 1 across a wide fanout.
 
 Framing
 -------
@@ -194,10 +196,9 @@ We start the loop at flops placed close to their loads wherever the fanout is la
 * The framing half of the table is read from the local copy, so the loop no longer starts 30% into the cycle at ``csr_prs_table``.
 * The head room, the room in both payloads and the position after the length base are formed from registered state and the table entry while the length field is still being shifted out, so only a 7-bit compare and a small adder follow the length field.
 * The padding lookahead flags every window byte whose type nibble is 0 and shifts the flags by ``LEN_BASE`` while the length field is being shifted out, so only a 128:1 bit select by the length field joins the loop.
-* The FIFO selects precomputed entry contents, counts and the next head credit flag by the pop count, and it has no read pointers.
+* The FIFO selects precomputed entry contents, counts, presence flags, strip selects and the next head credit flag by the pop count, and it has no read pointers.
 
-The next payload's credit block is removed with a 2:1 mux, not a shifter.
-Its select is the credit flag qualified by the next payload being present.
+The next payload's credit block is removed with a 2:1 mux per byte, not a shifter, and each pair of bytes takes its select from its own strip copy.
 The field masks use the same split as the length, so the slot end is added to a precomputed ``8 * LEN_BASE - OFFSET`` per field.
 None of this adds a cycle, so the latency above is unchanged.
 
@@ -209,7 +210,9 @@ The worst framing-loop path, from a one-hot position copy back to the position r
 As synthesized the unit still misses by 11.0 ns, so it does not yet meet timing without repair buffering.
 Every one of the ten worst paths starts at the credit flag of FIFO entry 1 (the next payload), which drives 929 loads (14.2 ns from clock to output). Synthesis folds the qualified strip select into the join multiplexers, so no single gate is left to buffer.
 The FIFO count flop (201 loads) comes next.
-The fix is the same as for the position: the FIFO should form the next payload's credit flag and its presence for the following cycle (as it already does for the head credit flag) and keep a strip select per group of joined bytes in flops.
+Those figures are from the FIFO before it registered its presence flags and strip selects.
+The FIFO now forms them for the following cycle, as it does the head credit flag, and keeps 29 strip copies (see Payload FIFO), so neither the credit flag of entry 1 nor the count drives the join multiplexers.
+That structure has not been timed yet, because its first synthesis (the whole design at ``66d2c51``) had not finished when these notes were written.
 
 Verification
 ------------

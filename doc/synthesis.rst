@@ -79,9 +79,11 @@ GDS and Liberty views come from the PDK's ``sg13g2_sram`` library.
      - ``slang``
      - reads the packages and packed structs of the RTL as written
    * - ``SYNTH_ARGS``
-     - ``-noabc``
+     - ``-noabc -noshare``
      - the generic pass otherwise maps adders to ripple chains before the
-       speed script sees them
+       speed script sees them. The SAT-based sharing pass is off because it
+       ran for 55 minutes (19 minutes of CPU time) on the whole design at
+       commit ``05ad41e`` without finishing
    * - ``SYNTH_KEEP_MODULES``
      - the seven unit modules
      - cells and slack can be reported per unit, at the cost of optimization
@@ -147,7 +149,9 @@ Results
 -------
 
 Measured by ``make -C syn synth RTL_REV=c60ca77``, the commit before the
-parser, stream port and ``LANE_CORR`` changes. Cell counts and areas are from
+parser, stream port and ``LANE_CORR`` changes, with the sharing pass still on.
+The first whole-design run on the later RTL is described under `Runs in
+progress`_. Cell counts and areas are from
 Yosys with the typical library, and the area includes the SRAM macros.
 
 .. list-table::
@@ -287,10 +291,27 @@ gave -7.610 ns as synthesized and 2.142 ns buffered, with ``frame_start_r5``
 driving the window and type multiplexers. The parser does not yet meet timing
 without repair buffering.
 
+Runs in progress
+----------------
+
+``make -C syn synth NUM_CORES=4`` on commit ``05ad41e`` (``LANE_CORR`` as a
+population count, the restructured stream ports) was stopped after 55 minutes
+in the Yosys sharing pass. The run was started again with ``-noshare`` as
+``make -C syn synth NUM_CORES=4 RTL_REV=66d2c51``, which adds the registered
+presence flags and strip selects of the parser FIFO (see the parser notes).
+It passed the coarse and fine steps, and ABC had mapped ``ura_fmt`` (about 20
+minutes) and was mapping ``ura_itg`` when these notes were written, on a
+machine loaded well past its eight cores. Its netlist and
+``sta_summary.txt`` will be in ``build/syn/ura_top`` when it ends. Until then
+the ``LANE_CORR`` counters, the stream ports and the parser FIFO change have no
+timing figure, and the tables above stay those of ``c60ca77``.
+
 What was not run
 ----------------
 
-Only synthesis and pre-placement timing were run. There was no floorplan,
+Only synthesis and pre-placement timing were run, and on the current RTL not
+even those have finished (see above). No unit was synthesized with its
+sub-modules kept, so the size of the largest sub-modules is not known yet. There was no floorplan,
 placement, clock tree, routing or parasitic extraction, no hold repair, no
 typical corner and no gate-level simulation of the netlist. At 719,000 cells
 and 11.5 mm2 the design is far past the size that the flow routes as one block,
