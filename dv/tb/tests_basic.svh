@@ -214,34 +214,30 @@ task automatic test_latency();
     flit_check[side].probe_armed = 1;
     flit_check[side].probe_hit   = 0;
     if (side == 0) begin
-      host_a.probe_cycle = 0;
-      host_a.probe_armed = 1;
+      host_a.ar_probe.arm();
       channel_ab.record_arrival = 1;
-      memory_b.probe_cycle = 0;
-      memory_b.probe_armed = 1;
+      memory_b.ar_probe.arm();
     end else begin
-      host_b.probe_cycle = 0;
-      host_b.probe_armed = 1;
+      host_b.ar_probe.arm();
       channel_ba.record_arrival = 1;
-      memory_a.probe_cycle = 0;
-      memory_a.probe_armed = 1;
+      memory_a.ar_probe.arm();
     end
     queue_read(side, make_read(int'(BURST_INCR), 0, 4, int'($urandom_range(0, 255))));
     drain(DRAIN_TIMEOUT);
     if (!flit_check[side].probe_hit) tb_fail("latency probe saw no AR slot on the lanes");
     if (side == 0) begin
-      tx_cycles = flit_check[0].probe_cycle - host_a.probe_cycle;
+      tx_cycles = flit_check[0].probe_cycle - host_a.ar_probe.at;
       arrival = channel_ab.arrival_of(flit_check[0].probe_beat);
-      rx_cycles = memory_b.probe_cycle - arrival;
-      host_a.probe_armed = 0;
-      memory_b.probe_armed = 0;
+      rx_cycles = memory_b.ar_probe.at - arrival;
+      host_a.ar_probe.disarm();
+      memory_b.ar_probe.disarm();
       channel_ab.record_arrival = 0;
     end else begin
-      tx_cycles = flit_check[1].probe_cycle - host_b.probe_cycle;
+      tx_cycles = flit_check[1].probe_cycle - host_b.ar_probe.at;
       arrival = channel_ba.arrival_of(flit_check[1].probe_beat);
-      rx_cycles = memory_a.probe_cycle - arrival;
-      host_b.probe_armed = 0;
-      memory_a.probe_armed = 0;
+      rx_cycles = memory_a.ar_probe.at - arrival;
+      host_b.ar_probe.disarm();
+      memory_a.ar_probe.disarm();
       channel_ba.record_arrival = 0;
     end
     flit_check[side].probe_armed = 0;

@@ -867,44 +867,36 @@ task automatic test_latency_all_kinds();
     arm_slot(side, int'(URA_CHAN_AR));
     arm_slot(peer, int'(URA_CHAN_R));
     if (side == 0) begin
-      host_a.probe_cycle = 0;
-      host_a.probe_armed = 1;
-      memory_b.probe_cycle = 0;
-      memory_b.probe_armed = 1;
-      memory_b.r_probe_cycle = 0;
-      memory_b.r_probe_armed = 1;
-      host_a.r_probe_cycle = 0;
-      host_a.r_probe_armed = 1;
+      host_a.ar_probe.arm();
+      memory_b.ar_probe.arm();
+      memory_b.r_probe.arm();
+      host_a.r_probe.arm();
     end else begin
-      host_b.probe_cycle = 0;
-      host_b.probe_armed = 1;
-      memory_a.probe_cycle = 0;
-      memory_a.probe_armed = 1;
-      memory_a.r_probe_cycle = 0;
-      memory_a.r_probe_armed = 1;
-      host_b.r_probe_cycle = 0;
-      host_b.r_probe_armed = 1;
+      host_b.ar_probe.arm();
+      memory_a.ar_probe.arm();
+      memory_a.r_probe.arm();
+      host_b.r_probe.arm();
     end
     queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
     drain(DRAIN_TIMEOUT);
     if (side == 0) begin
-      latency_probe("AR", 0, int'(URA_CHAN_AR), host_a.probe_cycle, memory_b.probe_cycle, 1,
+      latency_probe("AR", 0, int'(URA_CHAN_AR), host_a.ar_probe.at, memory_b.ar_probe.at, 1,
                     worst_tx, worst_rx);
-      latency_probe("R", 1, int'(URA_CHAN_R), memory_b.r_probe_cycle, host_a.r_probe_cycle, 1,
+      latency_probe("R", 1, int'(URA_CHAN_R), memory_b.r_probe.at, host_a.r_probe.at, 1,
                     worst_tx, worst_rx);
-      host_a.probe_armed = 0;
-      memory_b.probe_armed = 0;
-      memory_b.r_probe_armed = 0;
-      host_a.r_probe_armed = 0;
+      host_a.ar_probe.disarm();
+      memory_b.ar_probe.disarm();
+      memory_b.r_probe.disarm();
+      host_a.r_probe.disarm();
     end else begin
-      latency_probe("AR", 1, int'(URA_CHAN_AR), host_b.probe_cycle, memory_a.probe_cycle, 1,
+      latency_probe("AR", 1, int'(URA_CHAN_AR), host_b.ar_probe.at, memory_a.ar_probe.at, 1,
                     worst_tx, worst_rx);
-      latency_probe("R", 0, int'(URA_CHAN_R), memory_a.r_probe_cycle, host_b.r_probe_cycle, 1,
+      latency_probe("R", 0, int'(URA_CHAN_R), memory_a.r_probe.at, host_b.r_probe.at, 1,
                     worst_tx, worst_rx);
-      host_b.probe_armed = 0;
-      memory_a.probe_armed = 0;
-      memory_a.r_probe_armed = 0;
-      host_b.r_probe_armed = 0;
+      host_b.ar_probe.disarm();
+      memory_a.ar_probe.disarm();
+      memory_a.r_probe.disarm();
+      host_b.r_probe.disarm();
     end
 
     // AW, then W alone once the AW is at the far memory, then B
@@ -912,69 +904,57 @@ task automatic test_latency_all_kinds();
     arm_slot(side, int'(URA_CHAN_AW));
     if (side == 0) begin
       host_a.w_gap_percent = 100;
-      host_a.aw_probe_cycle = 0;
-      host_a.aw_probe_armed = 1;
-      memory_b.aw_probe_cycle = 0;
-      memory_b.aw_probe_armed = 1;
+      host_a.aw_probe.arm();
+      memory_b.aw_probe.arm();
     end else begin
       host_b.w_gap_percent = 100;
-      host_b.aw_probe_cycle = 0;
-      host_b.aw_probe_armed = 1;
-      memory_a.aw_probe_cycle = 0;
-      memory_a.aw_probe_armed = 1;
+      host_b.aw_probe.arm();
+      memory_a.aw_probe.arm();
     end
     queue_write(side, make_write(int'(BURST_INCR), 0, 4, -1, STROBES_FULL));
     repeat (60) @(posedge clk);
     arm_slot(side, int'(URA_CHAN_W));
     arm_slot(peer, int'(URA_CHAN_B));
     if (side == 0) begin
-      latency_probe("AW", 0, int'(URA_CHAN_AW), host_a.aw_probe_cycle, memory_b.aw_probe_cycle, 1,
+      latency_probe("AW", 0, int'(URA_CHAN_AW), host_a.aw_probe.at, memory_b.aw_probe.at, 1,
                     worst_tx, worst_rx);
-      host_a.w_probe_cycle = 0;
-      host_a.w_probe_armed = 1;
-      memory_b.w_probe_cycle = 0;
-      memory_b.w_probe_armed = 1;
-      memory_b.b_probe_cycle = 0;
-      memory_b.b_probe_armed = 1;
-      host_a.b_probe_cycle = 0;
-      host_a.b_probe_armed = 1;
+      host_a.w_probe.arm();
+      memory_b.w_probe.arm();
+      memory_b.b_probe.arm();
+      host_a.b_probe.arm();
       host_a.w_gap_percent = 0;
     end else begin
-      latency_probe("AW", 1, int'(URA_CHAN_AW), host_b.aw_probe_cycle, memory_a.aw_probe_cycle, 1,
+      latency_probe("AW", 1, int'(URA_CHAN_AW), host_b.aw_probe.at, memory_a.aw_probe.at, 1,
                     worst_tx, worst_rx);
-      host_b.w_probe_cycle = 0;
-      host_b.w_probe_armed = 1;
-      memory_a.w_probe_cycle = 0;
-      memory_a.w_probe_armed = 1;
-      memory_a.b_probe_cycle = 0;
-      memory_a.b_probe_armed = 1;
-      host_b.b_probe_cycle = 0;
-      host_b.b_probe_armed = 1;
+      host_b.w_probe.arm();
+      memory_a.w_probe.arm();
+      memory_a.b_probe.arm();
+      host_b.b_probe.arm();
       host_b.w_gap_percent = 0;
     end
     drain(DRAIN_TIMEOUT);
     if (side == 0) begin
-      latency_probe("W", 0, int'(URA_CHAN_W), host_a.w_probe_cycle, memory_b.w_probe_cycle, 1,
+      latency_probe("W", 0, int'(URA_CHAN_W), host_a.w_probe.at, memory_b.w_probe.at, 1,
                     worst_tx, worst_rx);
-      latency_probe("B", 1, int'(URA_CHAN_B), memory_b.b_probe_cycle, host_a.b_probe_cycle, 1,
+      latency_probe("B", 1, int'(URA_CHAN_B), memory_b.b_probe.at, host_a.b_probe.at, 1,
                     worst_tx, worst_rx);
-      host_a.aw_probe_armed = 0;
-      memory_b.aw_probe_armed = 0;
-      host_a.w_probe_armed = 0;
-      memory_b.w_probe_armed = 0;
-      memory_b.b_probe_armed = 0;
-      host_a.b_probe_armed = 0;
+      host_a.aw_probe.disarm();
+      memory_b.aw_probe.disarm();
+      host_a.w_probe.disarm();
+      memory_b.w_probe.disarm();
+      memory_b.b_probe.disarm();
+      host_a.b_probe.disarm();
     end else begin
-      latency_probe("W", 1, int'(URA_CHAN_W), host_b.w_probe_cycle, memory_a.w_probe_cycle, 1,
+      latency_probe("W", 1, int'(URA_CHAN_W), host_b.w_probe.at, memory_a.w_probe.at, 1,
                     worst_tx, worst_rx);
-      latency_probe("B", 0, int'(URA_CHAN_B), memory_a.b_probe_cycle, host_b.b_probe_cycle, 1,
+      latency_probe("B", 0, int'(URA_CHAN_B), memory_a.b_probe.at, host_b.b_probe.at, 1,
                     worst_tx, worst_rx);
-      host_b.aw_probe_armed = 0;
-      memory_a.aw_probe_armed = 0;
-      host_b.w_probe_armed = 0;
-      memory_a.w_probe_armed = 0;
-      memory_a.b_probe_armed = 0;
-      host_b.b_probe_armed = 0;
+      host_b.aw_probe.disarm();
+      memory_a.aw_probe.disarm();
+      host_b.w_probe.disarm();
+      memory_a.w_probe.disarm();
+      memory_a.b_probe.disarm();
+      host_b.b_probe.disarm();
     end
 
     // Stream packet and message
@@ -1059,19 +1039,15 @@ task automatic test_latency_all_kinds();
     arm_slot(side, int'(URA_CHAN_AR));
     arm_slot(side, int'(URA_CHAN_MSG));
     if (side == 0) begin
-      host_a.probe_cycle = 0;
-      host_a.probe_armed = 1;
-      memory_b.probe_cycle = 0;
-      memory_b.probe_armed = 1;
+      host_a.ar_probe.arm();
+      memory_b.ar_probe.arm();
       messages_a.probe_cycle = 0;
       messages_a.probe_armed = 1;
       messages_b.out_probe_cycle = 0;
       messages_b.out_probe_armed = 1;
     end else begin
-      host_b.probe_cycle = 0;
-      host_b.probe_armed = 1;
-      memory_a.probe_cycle = 0;
-      memory_a.probe_armed = 1;
+      host_b.ar_probe.arm();
+      memory_a.ar_probe.arm();
       messages_b.probe_cycle = 0;
       messages_b.probe_armed = 1;
       messages_a.out_probe_cycle = 0;
@@ -1089,20 +1065,20 @@ task automatic test_latency_all_kinds();
     rx_msg = 0;
     if (side == 0) begin
       latency_probe($sformatf("AR (rate divider %0d)", divider), 0, int'(URA_CHAN_AR),
-                    host_a.probe_cycle, memory_b.probe_cycle, 0, dummy_tx, rx_ar);
+                    host_a.ar_probe.at, memory_b.ar_probe.at, 0, dummy_tx, rx_ar);
       latency_probe($sformatf("message (rate divider %0d)", divider), 0, int'(URA_CHAN_MSG),
                     messages_a.probe_cycle, messages_b.out_probe_cycle, 0, dummy_tx, rx_msg);
-      host_a.probe_armed = 0;
-      memory_b.probe_armed = 0;
+      host_a.ar_probe.disarm();
+      memory_b.ar_probe.disarm();
       messages_a.probe_armed = 0;
       messages_b.out_probe_armed = 0;
     end else begin
       latency_probe($sformatf("AR (rate divider %0d)", divider), 1, int'(URA_CHAN_AR),
-                    host_b.probe_cycle, memory_a.probe_cycle, 0, dummy_tx, rx_ar);
+                    host_b.ar_probe.at, memory_a.ar_probe.at, 0, dummy_tx, rx_ar);
       latency_probe($sformatf("message (rate divider %0d)", divider), 1, int'(URA_CHAN_MSG),
                     messages_b.probe_cycle, messages_a.out_probe_cycle, 0, dummy_tx, rx_msg);
-      host_b.probe_armed = 0;
-      memory_a.probe_armed = 0;
+      host_b.ar_probe.disarm();
+      memory_a.ar_probe.disarm();
       messages_b.probe_armed = 0;
       messages_a.out_probe_armed = 0;
     end

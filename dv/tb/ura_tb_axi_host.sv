@@ -75,16 +75,11 @@ module ura_tb_axi_host
   longint unsigned issued = 0;
   longint unsigned writes_issued = 0;
   longint unsigned w_beats = 0;
-  longint unsigned probe_cycle = 0;
-  bit probe_armed = 0;
-  longint unsigned aw_probe_cycle = 0;
-  bit aw_probe_armed = 0;
-  longint unsigned w_probe_cycle = 0;
-  bit w_probe_armed = 0;
-  longint unsigned b_probe_cycle = 0;
-  bit b_probe_armed = 0;
-  longint unsigned r_probe_cycle = 0;
-  bit r_probe_armed = 0;
+  ura_tb_probe ar_probe = new();
+  ura_tb_probe aw_probe = new();
+  ura_tb_probe w_probe = new();
+  ura_tb_probe b_probe = new();
+  ura_tb_probe r_probe = new();
   int write_peak = 0;
 
   // Previous cycle, for the stability checks
@@ -249,7 +244,7 @@ module ura_tb_axi_host
                 ($urandom % 100) >= ar_gap_percent) begin
           drive_ar(commands.pop_front());
           arvalid <= 1'b1;
-          if (probe_armed && probe_cycle == 0) probe_cycle = cycle + 1;
+          ar_probe.mark(1, cycle + 1);
         end else begin
           arvalid <= 1'b0;
         end
@@ -274,7 +269,7 @@ module ura_tb_axi_host
             aw_current.w_queued = 1;
             w_bursts.push_back(aw_current);
           end
-          if (aw_probe_armed && aw_probe_cycle == 0) aw_probe_cycle = cycle + 1;
+          aw_probe.mark(1, cycle + 1);
         end else begin
           awvalid <= 1'b0;
         end
@@ -304,7 +299,7 @@ module ura_tb_axi_host
         if (w_bursts.size() != 0 && ($urandom % 100) >= w_gap_percent) begin
           drive_w(w_bursts[0]);
           wvalid <= 1'b1;
-          if (w_probe_armed && w_probe_cycle == 0) w_probe_cycle = cycle + 1;
+          w_probe.mark(1, cycle + 1);
         end else begin
           wvalid <= 1'b0;
         end
@@ -316,7 +311,7 @@ module ura_tb_axi_host
         tb_fail($sformatf(
                 "host %s: R payload changed or RVALID dropped before RREADY", side_name(SIDE)));
       end
-      if (rvalid && r_probe_armed && r_probe_cycle == 0) r_probe_cycle = cycle;
+      r_probe.mark(rvalid, cycle);
       if (rvalid && rready) model.host_beat(SIDE, rid, rdata, rresp, rlast);
       r_held <= rvalid && !rready;
       r_held_id <= rid;
@@ -330,7 +325,7 @@ module ura_tb_axi_host
         tb_fail($sformatf(
                 "host %s: B payload changed or BVALID dropped before BREADY", side_name(SIDE)));
       end
-      if (bvalid && b_probe_armed && b_probe_cycle == 0) b_probe_cycle = cycle;
+      b_probe.mark(bvalid, cycle);
       if (bvalid && bready) model.host_b(SIDE, bid, bresp);
       b_held <= bvalid && !bready;
       b_held_id <= bid;

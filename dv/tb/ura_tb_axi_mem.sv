@@ -84,14 +84,6 @@ module ura_tb_axi_mem
   longint unsigned w_count = 0;
   longint unsigned b_count = 0;
   longint unsigned null_bursts = 0;
-  longint unsigned aw_probe_cycle = 0;
-  bit aw_probe_armed = 0;
-  longint unsigned w_probe_cycle = 0;
-  bit w_probe_armed = 0;
-  longint unsigned r_probe_cycle = 0;
-  bit r_probe_armed = 0;
-  longint unsigned b_probe_cycle = 0;
-  bit b_probe_armed = 0;
   logic aw_held;
   ura_addr_rec_t aw_held_rec;
   logic w_held;
@@ -99,13 +91,17 @@ module ura_tb_axi_mem
   logic [URA_AXI_STRB_BITS-1:0] w_held_strb;
   logic w_held_last;
 
+  ura_tb_probe ar_probe = new();
+  ura_tb_probe aw_probe = new();
+  ura_tb_probe w_probe = new();
+  ura_tb_probe r_probe = new();
+  ura_tb_probe b_probe = new();
+
   mem_burst_t bursts[$];
   bit active = 0;
   int active_index = 0;
   longint unsigned ar_count = 0;
   longint unsigned beat_count = 0;
-  longint unsigned probe_cycle = 0;
-  bit probe_armed = 0;
 
   // Previous cycle, for the stability check
   logic ar_held;
@@ -222,7 +218,7 @@ module ura_tb_axi_mem
                 "memory %s: AR payload changed or ARVALID dropped before ARREADY", side_name(SIDE)
                 ));
       end
-      if (arvalid && probe_armed && probe_cycle == 0) probe_cycle = cycle;
+      ar_probe.mark(arvalid, cycle);
       if (arvalid && arready) begin
         mem_burst_t burst;
         model.manager_ar_seen(SIDE, seen_ar());
@@ -259,7 +255,7 @@ module ura_tb_axi_mem
         if (active && ($urandom % 100) >= r_gap_percent) begin
           drive_beat(bursts[active_index]);
           rvalid <= 1'b1;
-          if (r_probe_armed && r_probe_cycle == 0) r_probe_cycle = cycle + 1;
+          r_probe.mark(1, cycle + 1);
         end else begin
           rvalid <= 1'b0;
         end
@@ -271,7 +267,7 @@ module ura_tb_axi_mem
                 "memory %s: AW payload changed or AWVALID dropped before AWREADY", side_name(SIDE)
                 ));
       end
-      if (awvalid && aw_probe_armed && aw_probe_cycle == 0) aw_probe_cycle = cycle;
+      aw_probe.mark(awvalid, cycle);
       if (awvalid && awready) begin
         mem_write_t wr;
         model.manager_aw_seen(SIDE, seen_aw());
@@ -295,7 +291,7 @@ module ura_tb_axi_mem
       if (wvalid && writes.size() == 0 && !awvalid && !(awvalid && awready)) begin
         tb_fail($sformatf("memory %s: WVALID with no AW accepted or on AWVALID", side_name(SIDE)));
       end
-      if (wvalid && w_probe_armed && w_probe_cycle == 0) w_probe_cycle = cycle;
+      w_probe.mark(wvalid, cycle);
       if (wvalid && wready) begin
         bit null_beat;
         if (writes.size() == 0) begin
@@ -360,7 +356,7 @@ module ura_tb_axi_mem
           bid <= responses[b_index].rec.id;
           bresp <= responses[b_index].rec.resp;
           bvalid <= 1'b1;
-          if (b_probe_armed && b_probe_cycle == 0) b_probe_cycle = cycle + 1;
+          b_probe.mark(1, cycle + 1);
         end else begin
           bvalid <= 1'b0;
         end

@@ -268,10 +268,7 @@ module ura_tb_channel
   endfunction
 
   function automatic bit lane_in_use(int lane);
-    for (int k = 0; k < width; k++) begin
-      if (lane_of[k] == lane) return 1;
-    end
-    return 0;
+    return map_uses_lane(lane, width, lane_of);
   endfunction
 
   function automatic void start_log(int lane);
@@ -383,6 +380,7 @@ module ura_tb_channel
     longint unsigned due;
     lane_word_t entry;
     logic [URA_LANE_BITS-1:0] word[URA_NUM_PHY_LANES];
+    logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] seen_words;
     bit marker_beat;
     bit flit_beat_now;
     longint unsigned position;
@@ -499,12 +497,11 @@ module ura_tb_channel
       end
       if (flit_beat_now) begin
         for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
-          if (l < width) begin
-            flit_sent[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = tx_data[lane_of[l]];
-            flit_seen[URA_LANE_BITS*(flit_beat*width+l)+:URA_LANE_BITS] = word[lane_of[l]];
-          end
+          seen_words[l] = word[l];
           if (!lane_in_use(l) && word[l] != tx_data[l]) damaged_spare_words++;
         end
+        flit_sent = map_beat(flit_sent, tx_data, flit_beat, width, lane_of);
+        flit_seen = map_beat(flit_seen, seen_words, flit_beat, width, lane_of);
         flit_beat++;
         if (flit_beat * width == URA_FLIT_WORDS) begin
           flit_beat = 0;

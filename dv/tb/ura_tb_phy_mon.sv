@@ -103,10 +103,7 @@ module ura_tb_phy_mon
   endfunction
 
   function automatic bit lane_in_use(int lane);
-    for (int k = 0; k < width; k++) begin
-      if (lane_of[k] == lane) return 1;
-    end
-    return 0;
+    return map_uses_lane(lane, width, lane_of);
   endfunction
 
   function automatic string map_text();
@@ -234,10 +231,8 @@ module ura_tb_phy_mon
               flit_first_beat  = beats;
               flit_first_cycle = cycle;
             end
-            for (int k = 0; k < width; k++) begin
-              flit[URA_LANE_BITS*(flit_beat*width+k)+:URA_LANE_BITS] = tx_data[lane_of[k]];
-              count_lookalike(lane_of[k], tx_data[lane_of[k]]);
-            end
+            flit = map_beat(flit, tx_data, flit_beat, width, lane_of);
+            for (int k = 0; k < width; k++) count_lookalike(lane_of[k], tx_data[lane_of[k]]);
             flit_beat++;
             if (flit_beat * width == URA_FLIT_WORDS) begin
               flit_beat = 0;

@@ -258,6 +258,48 @@ package ura_tb_pkg;
     return count >= URA_NUM_LANES;
   endfunction
 
+  // Flit words of one beat through a transmitter lane map: word beat*width+k
+  // travels on physical lane lane_of[k]
+  function automatic ura_flit_t map_beat(ura_flit_t flit,
+                                         logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words,
+                                         int beat, int width, int lane_of[URA_NUM_LANES]);
+    for (int k = 0; k < width; k++) begin
+      flit[URA_LANE_BITS*(beat*width+k)+:URA_LANE_BITS] = words[lane_of[k]];
+    end
+    return flit;
+  endfunction
+
+  function automatic bit map_uses_lane(int lane, int width, int lane_of[URA_NUM_LANES]);
+    for (int k = 0; k < width; k++) begin
+      if (lane_of[k] == lane) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Cycle of the first valid at a port after the probe is armed
+  class ura_tb_probe;
+    bit armed;
+    longint unsigned at;
+
+    function new();
+      armed = 0;
+      at = 0;
+    endfunction
+
+    function void arm();
+      at = 0;
+      armed = 1;
+    endfunction
+
+    function void disarm();
+      armed = 0;
+    endfunction
+
+    function void mark(bit seen, longint unsigned when);
+      if (seen && armed && at == 0) at = when;
+    endfunction
+  endclass
+
   // Reads in this address range return lane protocol words
   localparam logic [31:0] LOOKALIKE_PAGE = 32'hD2D0_4D00;
   bit lookalike_data = 0;
