@@ -965,6 +965,7 @@ localparam logic [31:0] IRQ_BIT_LINK_DOWN = 32'h02;
 localparam logic [31:0] IRQ_BIT_LINK_UP = 32'h04;
 localparam logic [31:0] IRQ_BIT_TRAIN_TIMEOUT = 32'h10;
 localparam logic [31:0] IRQ_ALL_BITS = 32'h1F;
+localparam logic [31:0] CSR_STATE_TRAIN = 32'd1;
 
 // Read-write registers: offset, writable bits and reset value
 function automatic void csr_rw_reg(int index, output logic [11:0] addr, output logic [31:0] mask,
@@ -1150,12 +1151,37 @@ task automatic csr_check_unmapped(int side);
   end
 endtask
 
+// A write to a read-only register completes without PSLVERR and changes nothing
+task automatic csr_check_read_only(int side);
+  logic [11:0] read_only[4];
+  logic [31:0] previous;
+  read_only = '{REG_ID, REG_LINK_STATUS, REG_LANE_GOOD, REG_LANE_LOCKED};
+  foreach (read_only[k]) begin
+    csr_read(side, read_only[k], previous);
+    csr_write(side, read_only[k], $urandom, 1'b0, "read-only register");
+    csr_expect(side, read_only[k], '1, previous, "read-only register after a write");
+  end
+endtask
+
+// Parser table writes while the link is not DOWN get PSLVERR and change nothing
+task automatic csr_check_table_locked(int side, int writes);
+  logic [31:0] value, previous;
+  for (int k = 0; k < writes; k++) begin
+    int entry, word;
+    entry = (k == 0) ? int'(URA_SLOT_R) : int'($urandom_range(0, CSR_PRS_ENTRIES - 1));
+    word  = (k < 2) ? k : int'($urandom_range(0, CSR_PRS_WORDS - 1));
+    csr_read(side, csr_prs_addr(entry, word), previous);
+    value = $urandom;
+    if (word == 0) value[13:8] = 6'($urandom_range(1, CSR_LEN_BASE_MAX));
+    csr_write(side, csr_prs_addr(entry, word), value, 1'b1, "parser table while the link is not DOWN");
+    csr_expect(side, csr_prs_addr(entry, word), '1, previous, "parser table after a refused write");
+  end
+endtask
+
 // Writable fields with random values, read-only registers and counters under writes
 task automatic csr_check_read_write(int side);
   logic [11:0] addr;
-  logic [31:0] mask, reset_value, value, previous;
-  logic [11:0] read_only[4];
-  read_only = '{REG_ID, REG_LINK_STATUS, REG_LANE_GOOD, REG_LANE_LOCKED};
+  logic [31:0] mask, reset_value, value;
   for (int round = 0; round < 4; round++) begin
     for (int r = 0; r < CSR_RW_REGS; r++) begin
       csr_rw_reg(r, addr, mask, reset_value);
@@ -1175,14 +1201,7 @@ task automatic csr_check_read_write(int side);
     csr_write(side, addr, reset_value, 1'b0, "read-write register");
   end
 
-  // Read-only registers keep their value under writes. The spec leaves PSLVERR open for them.
-  foreach (read_only[k]) begin
-    logic [31:0] unused;
-    bit slverr;
-    csr_read(side, read_only[k], previous);
-    csr_bus(side, read_only[k], 1'b1, $urandom, unused, slverr);
-    csr_expect(side, read_only[k], '1, previous, "read-only register after a write");
-  end
+  csr_check_read_only(side);
   for (int i = 0; i < int'(COUNTERS); i++) begin
     csr_write(side, 12'(int'(REG_COUNTERS) + 4 * i), $urandom, 1'b0, counter_name(i));
     csr_expect(side, 12'(int'(REG_COUNTERS) + 4 * i), '1, 32'h0, counter_name(i));
@@ -1272,16 +1291,9 @@ task automatic test_csr_access();
     csr_expect(side, REG_LANE_GOOD, 32'hFFFC_FFFF, 32'h0000_FFFF, "LANE_GOOD");
     csr_expect(side, REG_LANE_LOCKED, 32'hFFFC_FFFF, 32'h0000_FFFF, "LANE_LOCKED");
     csr_expect(side, REG_IRQ_STATUS, '1, IRQ_BIT_LINK_UP, "IRQ_STATUS after link-up");
-    for (int k = 0; k < 4; k++) begin
-      int entry, word;
-      entry = (k == 0) ? int'(URA_SLOT_R) : int'($urandom_range(0, CSR_PRS_ENTRIES - 1));
-      word  = (k < 2) ? k : int'($urandom_range(0, CSR_PRS_WORDS - 1));
-      csr_read(side, csr_prs_addr(entry, word), previous);
-      value = $urandom;
-      if (word == 0) value[13:8] = 6'($urandom_range(1, CSR_LEN_BASE_MAX));
-      csr_write(side, csr_prs_addr(entry, word), value, 1'b1, "parser table while the link is up");
-      csr_expect(side, csr_prs_addr(entry, word), '1, previous, "parser table after a refused write");
-    end
+    csr_check_table_locked(side, 4);
+    csr_check_read_only(side);
+    csr_check_unmapped(side);
   end
   queue_random_reads(0, 30, 15, 16);
   queue_random_reads(1, 30, 15, 16);
@@ -1305,6 +1317,11 @@ task automatic test_csr_access();
     if (side == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
     else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
     start = cycle;
+
+    // Its peer stays DOWN, so the side trains until the timeout
+    csr_expect(side, REG_LINK_STATUS, 32'h7, CSR_STATE_TRAIN, "LINK_STATUS.STATE while training alone");
+    csr_check_table_locked(side, 3);
+    csr_expect(side, REG_LINK_STATUS, 32'h7, CSR_STATE_TRAIN, "LINK_STATUS.STATE while training alone");
     do begin
       repeat (64) @(posedge clk);
       csr_read(side, REG_IRQ_STATUS, value);
@@ -1426,7 +1443,6 @@ endtask
 // One DATA flit lost at a time, each replayed before the next
 task automatic count_lost_data(int dir, int flits, int bytes[$], bit fec_detects);
   int rx;
-  logic [31:0] crc_errors;
   rx = 1 - dir;
   csr_clear_counters();
   for (int k = 0; k < flits; k++) begin
@@ -1435,17 +1451,11 @@ task automatic count_lost_data(int dir, int flits, int bytes[$], bit fec_detects
     drain(DRAIN_TIMEOUT);
     aims_off();
   end
+  // A flit the decoder flags counts in FEC_UNCORR alone, and one whose decode
+  // passed (or FEC off) and whose CRC failed in CRC_ERR alone
   if (fec_detects) begin
     csr_expect_counter(rx, CNT_FEC_UNCORR, longint'(flits));
-
-    // The spec leaves open whether a flit dropped for FEC also counts as a CRC failure
-    csr_read(rx, csr_counter_addr(CNT_CRC_ERR), crc_errors);
-    if (crc_errors != 0 && crc_errors != 32'(flits)) begin
-      tb_fail($sformatf("side %s CRC_ERR %0d after %0d uncorrectable flits", side_name(rx),
-                        crc_errors, flits));
-    end
-    $display("side %s: %0d uncorrectable flits counted, CRC_ERR %0d", side_name(rx), flits,
-             crc_errors);
+    csr_expect_counter(rx, CNT_CRC_ERR, 0);
   end else begin
     csr_expect_counter(rx, CNT_CRC_ERR, longint'(flits));
     csr_expect_counter(rx, CNT_FEC_UNCORR, 0);
@@ -1461,6 +1471,28 @@ task automatic count_lost_data(int dir, int flits, int bytes[$], bit fec_detects
   csr_expect_counter(rx, CNT_NAK_RCVD, 0);
   csr_expect_counter(rx, CNT_REPLAYS, 0);
 endtask
+
+// Three inverted symbols of way 1 whose error location k lies past the way
+// length, so the decoder flags the way without correcting a symbol
+function automatic void beyond_way_bytes(output int bytes[$]);
+  logic [7:0] sum;
+  int length;
+  length = (URA_FLIT_BYTES - 1 - 1) / URA_FEC_WAYS + 1;
+  for (int a = 0; a < length; a++) begin
+    for (int b = a + 1; b < length; b++) begin
+      for (int c = b + 1; c < length; c++) begin
+        sum = gf_pow(a) ^ gf_pow(b) ^ gf_pow(c);
+        for (int k = length; k < 255 && sum != 0; k++) begin
+          if (gf_pow(k) == sum) begin
+            bytes = '{3 * a + 1, 3 * b + 1, 3 * c + 1};
+            return;
+          end
+        end
+      end
+    end
+  end
+  tb_fail("no three symbols of way 1 put the error location past the way");
+endfunction
 
 // Error values of FF in four symbols of way 0 whose powers of alpha sum to zero
 // leave both syndromes zero, so only the CRC sees the damage
@@ -1503,9 +1535,25 @@ task automatic test_csr_counters();
   bytes = '{20, 23};
   count_lost_data(0, 6, bytes, 1);
   count_lost_data(1, 5, bytes, 1);
+  beyond_way_bytes(bytes);
+  $display("bytes %p put the error location of way 1 past its end", bytes);
+  count_lost_data(0, 4, bytes, 1);
+  count_lost_data(1, 3, bytes, 1);
   crc_only_bytes(bytes);
   count_lost_data(0, 5, bytes, 0);
   count_lost_data(1, 6, bytes, 0);
+
+  // With FEC off every damaged flit is a CRC failure
+  link_down_both();
+  link_up_both(URA_FEC_NONE);
+  for (int side = 0; side < SIDES; side++) csr_check_w1c(side, IRQ_BIT_LINK_UP | IRQ_BIT_LINK_DOWN);
+  bytes = '{20, 23, 26};
+  count_lost_data(0, 4, bytes, 0);
+  bytes = '{59};
+  count_lost_data(1, 4, bytes, 0);
+  link_down_both();
+  link_up_both(URA_FEC_SSC3);
+  for (int side = 0; side < SIDES; side++) csr_check_w1c(side, IRQ_BIT_LINK_UP | IRQ_BIT_LINK_DOWN);
 
   // None of these errors sets a status bit
   status = '{32'h0, 32'h0};
