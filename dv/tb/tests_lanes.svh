@@ -974,6 +974,275 @@ task automatic test_ber_marker_window();
   end
 endtask
 
+// Payload that forges lane words -------------------------------------------------
+
+// Beats of one transmitter whose lanes 1 to 12 all carry forged words, by cycle
+int forge_watch_dir = -1;
+longint unsigned forged_cycles[$];
+logic [URA_LANE_BITS-1:0] forged_last_word;
+
+always @(posedge clk) begin
+  if (forge_watch_dir == 0 && phy_tx_ready_a && forged_beat(phy_tx_data_a)) begin
+    forged_cycles.push_back(cycle);
+    forged_last_word = phy_tx_data_a[FORGE_FIRST_WORD+1];
+  end
+  if (forge_watch_dir == 1 && phy_tx_ready_b && forged_beat(phy_tx_data_b)) begin
+    forged_cycles.push_back(cycle);
+    forged_last_word = phy_tx_data_b[FORGE_FIRST_WORD+1];
+  end
+end
+
+// What the forging transmitter sent since the other side left the framing
+function automatic string forge_note();
+  longint unsigned since;
+  int count;
+  if (forge_watch_dir < 0) return "";
+  since = (forge_watch_dir == 0) ? monitor_ba.exit_cycle : monitor_ab.exit_cycle;
+  count = 0;
+  foreach (forged_cycles[i]) if (forged_cycles[i] > since) count++;
+  if (forged_cycles.size() == 0) return "";
+  return $sformatf("; side %s sent %0d forged beats on phy_tx_data lanes 1 to 12 after cycle %0d, the last at cycle %0d with lane 2 %08x",
+                   side_name(forge_watch_dir), count, since, forged_cycles[$], forged_last_word);
+endfunction
+
+// A recovery that must end ACTIVE on both sides. Both states are polled all
+// along, so a side that drops to DOWN fails the test at once.
+task automatic recover_without_down(string label);
+  bit done;
+  ura_link_state_e states[SIDES];
+  done = 0;
+  fork
+    begin
+      wait_recovered(label, 0);
+      done = 1;
+    end
+    begin
+      while (!done) begin
+        fork
+          firmware_a.link_state(states[0]);
+          firmware_b.link_state(states[1]);
+        join
+        for (int side = 0; side < SIDES; side++) begin
+          if (states[side] == URA_LINK_DOWN) begin
+            tb_fail({$sformatf("%s: side %s reads LINK_STATUS.STATE DOWN at cycle %0d", label,
+                               side_name(side), cycle), forge_note()});
+          end
+        end
+      end
+    end
+  join
+endtask
+
+// One stream packet from side sender whose flits carry notice words, and a
+// recovery started by the receiving side while it flows. The sender stays
+// ACTIVE until its next marker beat after the receiver's training words
+// reach it, so the receiver meets the forged words in every beat of that time.
+task automatic notice_round(int sender, int round);
+  int receiver, training_lane, run, longest, in_window;
+  int lanes[$];
+  longint unsigned start, window_start, window_end, previous;
+  string label;
+  receiver = 1 - sender;
+  training_lane = (round == 0) ? -1 : 1 + int'($urandom_range(0, 11));
+  label = $sformatf("%s->%s forged payload, round %0d", side_name(sender), side_name(receiver),
+                    round + 1);
+  if (sender == 0) begin
+    source_a.sparse = 0;
+    source_a.forged = 1;
+    source_a.forged_training_lane = training_lane;
+  end else begin
+    source_b.sparse = 0;
+    source_b.forged = 1;
+    source_b.forged_training_lane = training_lane;
+  end
+  forged_cycles.delete();
+  forge_watch_dir = sender;
+  queue_packets(sender, 1, 60_000, 60_000);
+  start = cycle;
+  while (forged_cycles.size() < 32) begin
+    if (cycle - start > 20_000) tb_fail($sformatf("%s: the stream never forged a beat", label));
+    @(posedge clk);
+  end
+
+  // Rounds 1 and 2 start the recovery by request just after a marker beat of
+  // the receiver's transmitter, for the longest stretch; round 3 by a dead lane
+  fork
+    recover_without_down(label);
+    begin
+      @(posedge clk);
+      if (round < 2) begin
+        if (receiver == 0) begin
+          wait (monitor_ab.period_beat == 1);
+          firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+        end else begin
+          wait (monitor_ba.period_beat == 1);
+          firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+        end
+      end else begin
+        lanes = '{15};
+        fail_lanes(sender, lanes, 1, 32'h0);
+      end
+    end
+  join
+  forge_watch_dir = -1;
+
+  // Forged beats sent between the receiver's training words and the sender's own
+  window_start = (receiver == 0) ? monitor_ab.exit_cycle : monitor_ba.exit_cycle;
+  window_end = (sender == 0) ? monitor_ab.exit_cycle : monitor_ba.exit_cycle;
+  in_window = 0;
+  run = 0;
+  longest = 0;
+  previous = 0;
+  foreach (forged_cycles[i]) begin
+    if (forged_cycles[i] <= window_start || forged_cycles[i] >= window_end) continue;
+    in_window++;
+    run = (previous != 0 && forged_cycles[i] == previous + 1) ? run + 1 : 1;
+    if (run > longest) longest = run;
+    previous = forged_cycles[i];
+  end
+  $display("%s: %s, %0d cycles from the receiver's training words to the sender's, %0d forged beats in them, longest run %0d",
+           label, (training_lane < 0) ? "notice words only" :
+           $sformatf("training words on lane %0d", training_lane), window_end - window_start,
+           in_window, longest);
+  if (round < 2 && longest < 4) begin
+    tb_fail($sformatf("%s: the stimulus forged no run of 4 beats while the receiver recovered",
+                      label));
+  end
+  drain(DRAIN_TIMEOUT);
+  if (sender == 0) source_a.forged = 0;
+  else source_b.forged = 0;
+endtask
+
+task automatic test_notice_payload_all_beats();
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  set_stream_backpressure(0, 0);
+  for (int sender = 0; sender < SIDES; sender++) begin
+    for (int round = 0; round < 3; round++) notice_round(sender, round);
+  end
+  source_a.sparse = 1;
+  source_b.sparse = 1;
+  lane_traffic(40);
+endtask
+
+// ACK timer across a recovery --------------------------------------------------
+
+localparam int SINGLE_REPLAY_DIVIDER = 8;
+localparam int SINGLE_REPLAY_MARKER_INTERVAL = 8;
+localparam int SINGLE_REPLAY_ACK_TIMEOUT = 600;
+
+// A->B R data at 0.256 Gb/s, and an A->B lane dies with DATA flits
+// unacknowledged. The ACK timer is held in RECOVERY, so A replays once, from
+// the E that B sends in CONFIG, and neither side times out.
+task automatic test_recovery_single_replay();
+  longint unsigned counts_before[SIDES][COUNTERS], counts_after[SIDES][COUNTERS];
+  longint unsigned starts_before[SIDES], naks_before[SIDES], start;
+  longint unsigned last_ack_before, first_ack_after, recovery_span, ackless, outside;
+  longint unsigned exits_before, locks_before;
+  int lanes[$];
+  int e_seen;
+  errors_expected = 1;
+  set_marker_interval(SINGLE_REPLAY_MARKER_INTERVAL);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  write_both(REG_ACK_TIMEOUT, 32'(SINGLE_REPLAY_ACK_TIMEOUT));
+  set_rate(SINGLE_REPLAY_DIVIDER);
+  for (int i = 0; i < 16; i++) begin
+    queue_read(1, make_read(int'(BURST_INCR), 63, 4, i % 8));
+    queue_read(0, make_read(int'(BURST_INCR), 15, 4, i % 8));
+  end
+  wait_until_sent(0, 8, 100_000);
+  start = cycle;
+  while ((flit_check[0].next_seq - flit_check[1].expect_e + 256) % 256 == 0) begin
+    if (cycle - start > 20_000) tb_fail("A never had a DATA flit unacknowledged");
+    @(posedge clk);
+  end
+  for (int side = 0; side < SIDES; side++) begin
+    for (int i = 0; i < COUNTERS; i++) read_counter(side, i, counts_before[side][i]);
+    starts_before[side] = flit_check[side].replay_starts;
+    naks_before[side] = flit_check[side].naks;
+  end
+
+  // Cycles at which B's E, as the ACK fields of B->A flits give it, moved
+  exits_before = monitor_ab.exits;
+  locks_before = monitor_ab.locks;
+  last_ack_before = cycle;
+  first_ack_after = 0;
+  lanes = '{int'($urandom_range(0, 15))};
+  fork
+    begin
+      @(posedge clk);
+      fail_lanes(0, lanes, 1, 32'h0);
+      wait_recovered("A->B lane dies with DATA flits unacknowledged", 0);
+    end
+    begin
+      e_seen = flit_check[1].expect_e;
+      while (first_ack_after == 0) begin
+        @(posedge clk);
+        if (flit_check[1].expect_e != e_seen) begin
+          e_seen = flit_check[1].expect_e;
+          if (monitor_ab.exits == exits_before) last_ack_before = cycle;
+          else if (monitor_ab.locks > locks_before) first_ack_after = cycle;
+        end
+        if (cycle - last_ack_before > 200_000) tb_fail("no ACK progress after the recovery");
+      end
+    end
+  join
+  drain(DRAIN_TIMEOUT);
+  for (int side = 0; side < SIDES; side++) begin
+    for (int i = 0; i < COUNTERS; i++) read_counter(side, i, counts_after[side][i]);
+  end
+  set_rate(1);
+
+  // The stimulus only tells the rule apart if the ACK timer would expire
+  // across the recovery and does not expire outside it
+  recovery_span = monitor_ab.lock_cycle - monitor_ab.exit_cycle;
+  ackless = first_ack_after - last_ack_before;
+  outside = (ackless > recovery_span) ? ackless - recovery_span : 0;
+  $display("A: no ACK progress for %0d cycles, %0d of them with A's transmitter in training (ACK_TIMEOUT %0d)",
+           ackless, recovery_span, SINGLE_REPLAY_ACK_TIMEOUT);
+  for (int side = 0; side < SIDES; side++) begin
+    $display("side %s: REPLAYS %0d, ACK_TIMEOUTS %0d, NAK_RCVD %0d, NAK_SENT %0d, replay starts on the lanes %0d, NAKs sent on the lanes %0d",
+             side_name(side), counts_after[side][CNT_REPLAYS] - counts_before[side][CNT_REPLAYS],
+             counts_after[side][CNT_ACK_TIMEOUTS] - counts_before[side][CNT_ACK_TIMEOUTS],
+             counts_after[side][CNT_NAK_RCVD] - counts_before[side][CNT_NAK_RCVD],
+             counts_after[side][CNT_NAK_SENT] - counts_before[side][CNT_NAK_SENT],
+             flit_check[side].replay_starts - starts_before[side],
+             flit_check[side].naks - naks_before[side]);
+  end
+  if (ackless <= longint'(SINGLE_REPLAY_ACK_TIMEOUT) ||
+      outside >= longint'(SINGLE_REPLAY_ACK_TIMEOUT)) begin
+    tb_fail($sformatf("stimulus: %0d cycles without ACK progress, %0d outside training, cannot tell the rule apart with ACK_TIMEOUT %0d",
+                      ackless, outside, SINGLE_REPLAY_ACK_TIMEOUT));
+  end
+
+  // Counted and seen on the lanes
+  for (int side = 0; side < SIDES; side++) begin
+    if (counts_after[side][CNT_ACK_TIMEOUTS] != counts_before[side][CNT_ACK_TIMEOUTS]) begin
+      tb_fail($sformatf("side %s counted %0d ACK timeouts across the recovery", side_name(side),
+                        counts_after[side][CNT_ACK_TIMEOUTS] - counts_before[side][CNT_ACK_TIMEOUTS]));
+    end
+  end
+  if (counts_after[0][CNT_REPLAYS] - counts_before[0][CNT_REPLAYS] !=
+      1 + counts_after[0][CNT_NAK_RCVD] - counts_before[0][CNT_NAK_RCVD]) begin
+    tb_fail($sformatf("side A counted %0d replays and %0d NAKs received, one replay for the recovery wanted",
+                      counts_after[0][CNT_REPLAYS] - counts_before[0][CNT_REPLAYS],
+                      counts_after[0][CNT_NAK_RCVD] - counts_before[0][CNT_NAK_RCVD]));
+  end
+  if (counts_after[1][CNT_REPLAYS] - counts_before[1][CNT_REPLAYS] >
+      1 + counts_after[1][CNT_NAK_RCVD] - counts_before[1][CNT_NAK_RCVD]) begin
+    tb_fail($sformatf("side B counted %0d replays and %0d NAKs received, at most one replay for the recovery wanted",
+                      counts_after[1][CNT_REPLAYS] - counts_before[1][CNT_REPLAYS],
+                      counts_after[1][CNT_NAK_RCVD] - counts_before[1][CNT_NAK_RCVD]));
+  end
+  if (flit_check[0].replay_starts - starts_before[0] < 1 ||
+      flit_check[0].replay_starts - starts_before[0] > 1 + flit_check[1].naks - naks_before[1]) begin
+    tb_fail($sformatf("A->B lanes carried %0d replays with %0d NAKs from B, one replay for the recovery wanted",
+                      flit_check[0].replay_starts - starts_before[0],
+                      flit_check[1].naks - naks_before[1]));
+  end
+  lane_traffic(40);
+endtask
+
 // Test selection for this group
 function automatic bit lanes_has(string name);
   return name inside {"degrade_16_to_8", "degrade_8_to_4", "repair_one_spare",
@@ -981,7 +1250,8 @@ function automatic bit lanes_has(string name);
                       "skew_each_lane", "lane_fail_mid_replay", "recovery_full_queues",
                       "fec_change_active", "tx_ready_throttle", "bringup_ber",
                       "bringup_bit_errors", "lane_corr_physical", "peer_down_below_4",
-                      "ber_marker_window"};
+                      "ber_marker_window", "notice_payload_all_beats",
+                      "recovery_single_replay"};
 endfunction
 
 function automatic void lanes_setup(string name);
@@ -1009,3 +1279,5 @@ endfunction
 `URA_TEST_THEN(lane_corr_physical, check_recoveries)
 `URA_TEST_THEN(peer_down_below_4, check_recoveries)
 `URA_TEST_THEN(ber_marker_window, check_recoveries)
+`URA_TEST_THEN(notice_payload_all_beats, check_recoveries)
+`URA_TEST_THEN(recovery_single_replay, check_recoveries)

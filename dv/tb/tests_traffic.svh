@@ -1108,13 +1108,119 @@ task automatic test_latency_all_kinds();
   end
 endtask
 
+// Idle-link latency at a beat interval of D cycles: to the PHY at most
+// 6 + 2 (D - 1) cycles, from it at most 8 + (D - 1)
+localparam int REDUCED_RATE_PROBES = 12;
+
+task automatic test_latency_reduced_rates();
+  int dividers[3] = '{2, 4, 8};
+  int worst_tx[3], worst_rx[3];
+  string missed;
+  missed = "";
+  for (int r = 0; r < 3; r++) begin
+    int divider, tx_limit, rx_limit;
+    divider = dividers[r];
+    tx_limit = 6 + 2 * (divider - 1);
+    rx_limit = 8 + (divider - 1);
+    worst_tx[r] = 0;
+    worst_rx[r] = 0;
+    set_rate(divider);
+    repeat (500) @(posedge clk);
+    for (int probe = 0; probe < REDUCED_RATE_PROBES; probe++) begin
+      int side, peer, tx_cycles, rx_cycles;
+      bit message;
+      side = probe % 2;
+      peer = 1 - side;
+      message = 1'((probe / 2) % 2);
+      tx_cycles = 0;
+      rx_cycles = 0;
+
+      // Random moments first, then offers that meet a marker beat, each at
+      // a random phase of the ready strobe
+      repeat ($urandom_range(100, 400)) @(posedge clk);
+      if (probe >= REDUCED_RATE_PROBES / 2) begin
+        if (side == 0) wait (monitor_ab.period_beat == DEFAULT_MARKER_INTERVAL - 1 - probe % 3);
+        else wait (monitor_ba.period_beat == DEFAULT_MARKER_INTERVAL - 1 - probe % 3);
+      end
+      repeat ($urandom_range(0, divider - 1)) @(posedge clk);
+      @(negedge clk);
+      if (message) begin
+        arm_slot(side, int'(URA_CHAN_MSG));
+        if (side == 0) begin
+          messages_a.probe_cycle = 0;
+          messages_a.probe_armed = 1;
+          messages_b.out_probe_cycle = 0;
+          messages_b.out_probe_armed = 1;
+        end else begin
+          messages_b.probe_cycle = 0;
+          messages_b.probe_armed = 1;
+          messages_a.out_probe_cycle = 0;
+          messages_a.out_probe_armed = 1;
+        end
+        queue_messages(side, 1);
+      end else begin
+        arm_slot(side, int'(URA_CHAN_AR));
+        if (side == 0) begin
+          host_a.ar_probe.arm();
+          memory_b.ar_probe.arm();
+        end else begin
+          host_b.ar_probe.arm();
+          memory_a.ar_probe.arm();
+        end
+        queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
+      end
+      drain(DRAIN_TIMEOUT);
+      if (message) begin
+        if (side == 0) begin
+          latency_probe($sformatf("message (rate divider %0d)", divider), 0, int'(URA_CHAN_MSG),
+                        messages_a.probe_cycle, messages_b.out_probe_cycle, 1, tx_cycles,
+                        rx_cycles);
+          messages_a.probe_armed = 0;
+          messages_b.out_probe_armed = 0;
+        end else begin
+          latency_probe($sformatf("message (rate divider %0d)", divider), 1, int'(URA_CHAN_MSG),
+                        messages_b.probe_cycle, messages_a.out_probe_cycle, 1, tx_cycles,
+                        rx_cycles);
+          messages_b.probe_armed = 0;
+          messages_a.out_probe_armed = 0;
+        end
+      end else begin
+        if (side == 0) begin
+          latency_probe($sformatf("AR (rate divider %0d)", divider), 0, int'(URA_CHAN_AR),
+                        host_a.ar_probe.at, memory_b.ar_probe.at, 1, tx_cycles, rx_cycles);
+          host_a.ar_probe.disarm();
+          memory_b.ar_probe.disarm();
+        end else begin
+          latency_probe($sformatf("AR (rate divider %0d)", divider), 1, int'(URA_CHAN_AR),
+                        host_b.ar_probe.at, memory_a.ar_probe.at, 1, tx_cycles, rx_cycles);
+          host_b.ar_probe.disarm();
+          memory_a.ar_probe.disarm();
+        end
+      end
+      if (tx_cycles > tx_limit || rx_cycles > rx_limit) begin
+        missed = {missed, $sformatf("; %s %s->%s at divider %0d: to PHY %0d (limit %0d), from PHY %0d (limit %0d), offered at cycle %0d",
+                                    message ? "message" : "AR", side_name(side), side_name(peer),
+                                    divider, tx_cycles, tx_limit, rx_cycles, rx_limit,
+                                    model.slot_cycle[side][message ? URA_CHAN_MSG : URA_CHAN_AR] -
+                                    longint'(tx_cycles))};
+      end
+      if (tx_cycles > worst_tx[r]) worst_tx[r] = tx_cycles;
+      if (rx_cycles > worst_rx[r]) worst_rx[r] = rx_cycles;
+    end
+    $display("METRIC latency_tx_divider%0d %0d cycles, limit %0d", divider, worst_tx[r], tx_limit);
+    $display("METRIC latency_rx_divider%0d %0d cycles, limit %0d", divider, worst_rx[r], rx_limit);
+  end
+  set_rate(1);
+  if (missed != "") tb_fail({"reduced-rate latency over its limit", missed});
+endtask
+
 // Test selection for this group
 function automatic bit traffic_has(string name);
   return name inside {"writes_random", "writes_narrow_strobes", "reads_writes_both_ways",
                       "stream_random", "messages", "all_traffic",
                       "reset_each_side_all_traffic", "down_all_ports", "write_orphan_down",
                       "stream_goodput_16", "stream_goodput_8", "stream_goodput_4",
-                      "latency_all_kinds", "soak_mixed"};
+                      "latency_all_kinds", "soak_mixed", "latency_reduced_rates"};
 endfunction
 
 function automatic void traffic_setup(string name);
@@ -1145,3 +1251,4 @@ endfunction
 `URA_TEST(stream_goodput_4)
 `URA_TEST(latency_all_kinds)
 `URA_TEST(soak_mixed)
+`URA_TEST(latency_reduced_rates)

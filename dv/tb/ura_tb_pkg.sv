@@ -300,6 +300,51 @@ package ura_tb_pkg;
     endfunction
   endclass
 
+  localparam logic [7:0] NOTICE_TAG = 8'h2B;
+
+  // With FEC on and stream traffic alone every flit carries one chunk: the
+  // first holds the timestamp and packet bytes 0 to 41 from flit byte 12, each
+  // later one 51 bytes from flit byte 3. Packet bytes are chosen so that flit
+  // words 1 to 12, the words wholly in the payload at 16 lanes, become
+  // link-down notice words naming their own lane, or a training word on
+  // training_lane, with a beat count one up in every flit.
+  localparam int FORGE_FIRST_BYTES = 42;
+  localparam int FORGE_CHUNK_BYTES = 51;
+  localparam int FORGE_FIRST_WORD = 1;
+  localparam int FORGE_LAST_WORD = 12;
+
+  function automatic logic [31:0] forged_word(int lane, int count, bit training);
+    logic [31:0] word;
+    word = {training ? TRAINING_TAG : NOTICE_TAG, 5'(lane), 3'b000, 8'(count), 8'h00};
+    word[7:0] = lane_crc8(word);
+    return word;
+  endfunction
+
+  function automatic logic [7:0] forged_stream_byte(int index, int training_lane);
+    int chunk, position;
+    logic [31:0] word;
+    if (index < FORGE_FIRST_BYTES) begin
+      chunk = 0;
+      position = 12 + index;
+    end else begin
+      chunk = 1 + (index - FORGE_FIRST_BYTES) / FORGE_CHUNK_BYTES;
+      position = 3 + (index - FORGE_FIRST_BYTES) % FORGE_CHUNK_BYTES;
+    end
+    if (position / 4 < FORGE_FIRST_WORD || position / 4 > FORGE_LAST_WORD) return 8'h00;
+    word = forged_word(position / 4, chunk, position / 4 == training_lane);
+    return word[8*(position%4)+:8];
+  endfunction
+
+  // Lanes 1 to 12 of a beat all carry forged notice or training words
+  function automatic bit forged_beat(logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
+    for (int l = FORGE_FIRST_WORD; l <= FORGE_LAST_WORD; l++) begin
+      if (!(words[l][31:24] inside {NOTICE_TAG, TRAINING_TAG}) || int'(words[l][23:19]) != l ||
+          words[l][7:0] != lane_crc8(words[l]))
+        return 0;
+    end
+    return 1;
+  endfunction
+
   // Reads in this address range return lane protocol words
   localparam logic [31:0] LOOKALIKE_PAGE = 32'hD2D0_4D00;
   bit lookalike_data = 0;

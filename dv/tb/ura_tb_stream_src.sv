@@ -31,6 +31,10 @@ module ura_tb_stream_src
   int null_last_percent = 3;
   bit link_down = 0;
 
+  // Dense packets whose bytes forge lane words in their flits (training_lane -1: notice words only)
+  bit forged = 0;
+  int forged_training_lane = -1;
+
   beat_t beats[$];
   beat_t exit_beats[$];
   bit exit_armed = 0;
@@ -56,6 +60,11 @@ module ura_tb_stream_src
     beat.first = 1;
     while (left > 0) begin
       for (int w = 0; w < URA_STRM_DATA_BITS / 32; w++) beat.data[32*w+:32] = $urandom;
+      if (forged) begin
+        for (int b = 0; b < URA_STRM_KEEP_BITS; b++) begin
+          beat.data[8*b+:8] = forged_stream_byte(length - left + b, forged_training_lane);
+        end
+      end
       beat.user = beat.first ? stamp : {$urandom, $urandom};
       beat.keep = '0;
       if (!sparse) begin
