@@ -53,7 +53,9 @@ Testbench structure
        dense (every byte lane kept, the last beat packed from byte 0) or
        sparse (a random set of byte lanes per beat, some beats with none, and
        now and then a ``tlast`` beat with no bytes). ``tuser`` carries the
-       timestamp on the first beat and random values on the others
+       timestamp on the first beat and random values on the others. A dense
+       packet can also be forged, so that its bytes become lane words in the
+       flits (see ``notice_payload_all_beats``)
    * - ``ura_tb_stream_sink``
      - one per side on ``m_axis``, with random TREADY stalls. Hands every beat
        to the model and checks that a beat holds still until taken
@@ -78,7 +80,8 @@ Testbench structure
    * - ``ura_tb_pkg``
      - the register map, GF(2^8) arithmetic and the FEC encoder, slot
        encoding from the default layouts, the reference model and the flit
-       checker
+       checker, the lane map of one beat that the channel and the monitor
+       share, and the latency probe of the AXI host and memory ports
    * - ``zlib_dpi.c``
      - zlib ``crc32`` through DPI-C, the reference for every flit CRC
 
@@ -579,10 +582,37 @@ specification does not say what they carry.
        every lane, no recovery, every lane good, and some marker check
        failures counted
      - not yet run
+   * - ``notice_payload_all_beats``
+     - a 60,000-byte dense packet whose bytes put link-down notice words into
+       flit words 1 to 12 (in rounds 2 and 3 a training word on one of
+       them), each naming its own lane with a beat count one up in every
+       flit. The receiving side starts a recovery while it flows, by a
+       link-up request just after its own marker beat (rounds 1 and 2) or by
+       a dead lane (round 3), three rounds each way. Neither side may read
+       DOWN, and every transfer must be delivered
+     - not yet run
+   * - ``recovery_single_replay``
+     - ``MARKER_INTERVAL`` 8, ``ACK_TIMEOUT`` 600, 0.256 Gb/s, reads both
+       ways. An A->B lane dies with DATA flits unacknowledged. A must count
+       one replay (beyond those its NAKs explain) and the A->B lanes must
+       carry one, and neither side may count an ACK timeout. The test fails
+       as a stimulus fault if A's ACK-less time is not over ``ACK_TIMEOUT``
+       or its part outside training is not under it
+     - not yet run
 
 The peer bound in ``peer_down_below_4`` is two marker periods, the time in
 which a peer must recognize training words in a recovery, because
 ``doc/interface.rst`` gives no bound for DOWN.
+
+Three rules of these tests are not yet written in ``doc/interface.rst``,
+and the tests take them as follows. No flit payload may take a link DOWN.
+The ACK timer is held while a side is in RECOVERY, so a recovery causes
+exactly one replay, from the E the peer sends in CONFIG. A flit that the
+decoder flags counts in ``FEC_UNCORR`` only, and ``CRC_ERR`` counts only
+flits whose decode passed (or FEC off) and whose CRC failed. The notice
+test forges payload from the word format and the timing that the lanes
+unit notes give, and measures how many forged beats the receiver met while
+it recovered, so a stimulus that misses its window fails.
 
 Assertions
 ----------
@@ -845,17 +875,24 @@ Test plan
        from it, the second slot 8
    * - ``csr_access``
      - every register against its reset value on both adapters, unmapped
-       addresses answered with PSLVERR, writable fields read back, read-only
-       registers unchanged, parser table writes refused while the link is up
-       or past the slot limit, and ``IRQ_STATUS`` write-one-to-clear with
-       ``irq`` following status and enable
-     - passes
+       addresses answered with PSLVERR with the link DOWN and ACTIVE,
+       writable fields read back, writes to read-only registers completed
+       without PSLVERR and ignored, parser table writes refused with PSLVERR
+       while the link is ACTIVE, while one side trains alone (TRAIN) or past
+       the slot limit, and ``IRQ_STATUS`` write-one-to-clear with ``irq``
+       following status and enable
+     - not yet run
    * - ``csr_counters``
      - exact counts of corrected symbols per way and per physical lane,
-       uncorrectable and CRC-only flits, NAKs and replays from errors the
-       channel injects, the stream and message drop counters around a DOWN,
-       and a protocol error with its interrupt
-     - passes
+       NAKs and replays from errors the channel injects, the stream and
+       message drop counters around a DOWN, and a protocol error with its
+       interrupt. Each lost flit counts in exactly one of ``FEC_UNCORR`` and
+       ``CRC_ERR``: a way flagged by the decoder (S0 zero with S1 nonzero,
+       and three symbols whose error location lies past the way) in
+       ``FEC_UNCORR`` alone, and a CRC failure behind a clean decode (four
+       symbols of way 0 with zero syndromes) or with FEC off in ``CRC_ERR``
+       alone
+     - not yet run
    * - ``reset_first_cycle``
      - each adapter held in reset with a transfer offered on every port
        (every ready and valid low, ``irq`` low, PHY words zero), then an AXI
@@ -869,6 +906,14 @@ Test plan
        random side and a reset of a random side, in random order, ending
        drained and ACTIVE with every counter checked
      - passes
+   * - ``latency_reduced_rates``
+     - idle link, FEC on, 16 lanes, at 1.024, 0.512 and 0.256 Gb/s per lane
+       (a beat every D = 2, 4 and 8 cycles). Twelve AR and message probes
+       per rate in both directions, half of them offered just before a
+       marker beat, each at a random phase of the ready strobe. The latency
+       to the PHY must stay within 6 + 2 (D - 1) cycles and from the PHY
+       within 8 + (D - 1)
+     - not yet run
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
 With the parser finishing a flit in the same cycle as its last slot when NOP
