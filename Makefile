@@ -41,7 +41,8 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
-# Top-level testbenches: the default format set, and the dense set (FORMAT=1)
+# Top-level testbenches: the default format set, the dense set (FORMAT=1) and
+# the sequenced set (FORMAT=2)
 TB_DEPS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv dv/sva/*.sv dv/tb/*)
 
 $(BUILD)/tb/Vtb_top: $(TB_DEPS)
@@ -54,7 +55,12 @@ $(BUILD)/tb_dense/Vtb_top: $(TB_DEPS)
 	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/tb_dense --top-module tb_top -o Vtb_top -GFORMAT=1 \
 		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_dense/build.log 2>&1 || (tail -40 $(BUILD)/tb_dense/build.log; exit 1)
 
-# One test: make test TEST=name SEED=n [FORMAT=dense]. Without TEST, the whole regression.
+$(BUILD)/tb_seq/Vtb_top: $(TB_DEPS)
+	mkdir -p $(BUILD)/tb_seq
+	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/tb_seq --top-module tb_top -o Vtb_top -GFORMAT=2 \
+		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_seq/build.log 2>&1 || (tail -40 $(BUILD)/tb_seq/build.log; exit 1)
+
+# One test: make test TEST=name SEED=n [FORMAT=dense|seq]. Without TEST, the whole regression.
 test:
 ifeq ($(TEST),)
 	$(MAKE) -j3 regress JOBS=4
@@ -62,14 +68,15 @@ else
 	$(MAKE) test-one
 endif
 
-TB_DIR := $(if $(filter dense,$(FORMAT)),tb_dense,tb)
+TB_DIR := $(if $(filter dense,$(FORMAT)),tb_dense,$(if $(filter seq,$(FORMAT)),tb_seq,tb))
 
 test-one: $(BUILD)/$(TB_DIR)/Vtb_top
 	$(BUILD)/$(TB_DIR)/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-regress: $(BUILD)/tb/Vtb_top $(BUILD)/tb_dense/Vtb_top units
+regress: $(BUILD)/tb/Vtb_top $(BUILD)/tb_dense/Vtb_top $(BUILD)/tb_seq/Vtb_top units
 	$(PYTHON) dv/run_regress.py --bin $(BUILD)/tb/Vtb_top --dense-bin $(BUILD)/tb_dense/Vtb_top \
 		--list dv/tests/regress.list \
+		--seq-bin $(BUILD)/tb_seq/Vtb_top --seq-list dv/tests/regress_seq.list \
 		--units "$(UNITS)" --build $(BUILD)
 
 # Unit testbenches: dv/unit/<unit>/tb.f with top module tb_<unit>

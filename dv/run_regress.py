@@ -35,6 +35,8 @@ def main():
     parser.add_argument("--bin", required=True)
     parser.add_argument("--dense-bin", default="", help="the testbench built with the dense format set")
     parser.add_argument("--list", required=True)
+    parser.add_argument("--seq-bin", default="", help="the testbench built with the sequenced format set")
+    parser.add_argument("--seq-list", default="", help="tests run only on the sequenced build")
     parser.add_argument("--units", default="")
     parser.add_argument("--build", default="build")
     parser.add_argument("--known", default="dv/tests/known_issues.list")
@@ -46,11 +48,14 @@ def main():
     known = set()
     if os.path.exists(args.known):
         for line in open(args.known):
-            # name, seed, optionally "dense" for the dense build only, then the reason
+            # name, seed, optionally "dense" or "seq" for that build only, then the reason
             fields = line.split("#")[0].split()
             if fields:
                 seed = fields[1] if len(fields) > 1 and fields[1].isdigit() else "*"
-                builds = ("dense",) if len(fields) > 2 and fields[2] == "dense" else ("", "dense")
+                if len(fields) > 2 and fields[2] in ("dense", "seq"):
+                    builds = (fields[2],)
+                else:
+                    builds = ("", "dense", "seq")
                 for build in builds:
                     known.add((fields[0], seed, build))
 
@@ -67,18 +72,26 @@ def main():
     for script in sorted(os.listdir("dv/py")) if os.path.isdir("dv/py") else []:
         if script.startswith("check_") and script.endswith(".py"):
             jobs.append((f"py_{script[:-3]} 0", [sys.executable, os.path.join("dv/py", script)]))
-    for line in open(args.list):
-        fields = line.split("#")[0].split()
-        if not fields:
-            continue
-        if len(fields) != 2 or not fields[1].isdigit():
-            sys.exit(f"{args.list}: cannot parse line: {line.strip()}")
-        test, seed = fields
-        for label, binary in (("", args.bin), (" dense", args.dense_bin)):
-            if binary:
-                jobs.append((f"{test} {seed}{label}", [binary, f"+TEST={test}", f"+SEED={seed}",
-                                                       f"+verilator+seed+{seed}",
-                                                       "+verilator+rand+reset+2"]))
+    # Every line of the main list runs on the default and the dense build, and
+    # the lines of the sequenced list on the sequenced build only
+    lists = [(args.list, (("", args.bin), (" dense", args.dense_bin)))]
+    if args.seq_bin or args.seq_list:
+        if not (args.seq_bin and args.seq_list):
+            sys.exit("--seq-bin and --seq-list go together")
+        lists.append((args.seq_list, ((" seq", args.seq_bin),)))
+    for list_path, builds in lists:
+        for line in open(list_path):
+            fields = line.split("#")[0].split()
+            if not fields:
+                continue
+            if len(fields) != 2 or not fields[1].isdigit():
+                sys.exit(f"{list_path}: cannot parse line: {line.strip()}")
+            test, seed = fields
+            for label, binary in builds:
+                if binary:
+                    jobs.append((f"{test} {seed}{label}", [binary, f"+TEST={test}", f"+SEED={seed}",
+                                                           f"+verilator+seed+{seed}",
+                                                           "+verilator+rand+reset+2"]))
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:

@@ -2,7 +2,8 @@
 module ura_top
   import ura_pkg::*;
 #(
-    parameter ura_fmt_rom_pkg::fmt_set_e FORMAT = ura_fmt_rom_pkg::FMT_SET_DEFAULT
+    parameter ura_fmt_rom_pkg::fmt_set_e FORMAT = ura_fmt_rom_pkg::FMT_SET_DEFAULT,
+    parameter ura_fmt_rom_pkg::fmt_image_t FMT_IMAGE = ura_fmt_rom_pkg::fmt_image(FORMAT)
 ) (
     input logic clk,
     input logic rst_n,
@@ -462,7 +463,8 @@ module ura_top
   );
 
   ura_fmt #(
-      .FORMAT(FORMAT)
+      .FORMAT(FORMAT),
+      .IMAGE (FMT_IMAGE)
   ) u_fmt (
       .clk(clk),
       .rst_n(rst_n),

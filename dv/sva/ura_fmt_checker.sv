@@ -14,6 +14,7 @@ module ura_fmt_checker
     input ura_fec_e lan_all_fec_mode,
     input logic lan_all_down,
     input ura_fmt_evt_t fmt_csr_evt,
+    input logic strm_one_word,
     input logic issue_new,
     input logic exec_taken,
     input logic exec_start,
@@ -75,11 +76,12 @@ module ura_fmt_checker
   a_end_needs_record :
   assert property (@(posedge clk) disable iff (!rst_n) exec_end |-> inflight_q != '0);
 
-  // Every stream chunk kind is a one-word program. A record issued in the
-  // cycle of a taken branch goes to the hold register instead.
+  // In the shipped images every stream chunk kind is a one-word program. A
+  // record issued in the cycle of a taken branch goes to the hold register
+  // instead.
   a_strm_one_word :
   assert property (@(posedge clk) disable iff (!rst_n || lan_all_down)
-      issue_new && !exec_taken && vc_fmt_chan_t1 == URA_CHAN_STRM |=>
+      strm_one_word && issue_new && !exec_taken && vc_fmt_chan_t1 == URA_CHAN_STRM |=>
           lan_all_down || (exec_start && exec_end));
 
   a_one_slot_per_record :
@@ -176,6 +178,7 @@ bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
     .lan_all_fec_mode(lan_all_fec_mode),
     .lan_all_down(lan_all_down),
     .fmt_csr_evt(fmt_csr_evt),
+    .strm_one_word(STRM_ONE_WORD),
     .issue_new(issue_new),
     .exec_taken(exec_taken),
     .exec_start(exec_start),

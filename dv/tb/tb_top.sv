@@ -2,7 +2,8 @@
 `timescale 1ps / 1ps
 
 module tb_top #(
-    parameter ura_fmt_rom_pkg::fmt_set_e FORMAT = ura_fmt_rom_pkg::FMT_SET_DEFAULT
+    parameter ura_fmt_rom_pkg::fmt_set_e FORMAT = ura_fmt_rom_pkg::FMT_SET_DEFAULT,
+    parameter ura_fmt_rom_pkg::fmt_image_t FMT_IMAGE = ura_fmt_rom_pkg::fmt_image(FORMAT)
 );
   import ura_pkg::*;
   import ura_tb_pkg::*;
@@ -262,7 +263,8 @@ module tb_top #(
 
   // Adapters
   ura_top #(
-      .FORMAT(FORMAT)
+      .FORMAT(FORMAT),
+      .FMT_IMAGE(FMT_IMAGE)
   ) dut_a (
       .clk(clk),
       .rst_n(rst_n_a),
@@ -380,7 +382,8 @@ module tb_top #(
   );
 
   ura_top #(
-      .FORMAT(FORMAT)
+      .FORMAT(FORMAT),
+      .FMT_IMAGE(FMT_IMAGE)
   ) dut_b (
       .clk(clk),
       .rst_n(rst_n_b),

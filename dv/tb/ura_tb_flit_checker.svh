@@ -1,9 +1,11 @@
 // Flit checker, included in ura_tb_pkg
 
 `include "ura_tb_layout_dense.svh"
+`include "ura_tb_layout_seq.svh"
 
 // Set at time zero when the adapters are built with the dense format set
 bit slot_layout_dense = 0;
+bit slot_layout_seq = 0;
 
 // Flits that may still be in the lanes unit when the retry unit sends one: the
 // hold register, the flit register and the last beat in the PHY output register
@@ -507,6 +509,7 @@ class ura_tb_flit_checker;
         end else begin
           slot_length = slot_layout_dense ?
               dense_slot_length_start(flit[8*(URA_HDR_BYTES+p)+:8], payload_length) :
+              slot_layout_seq ? seq_slot_length_start(flit[8*(URA_HDR_BYTES+p)+:8], payload_length) :
               slot_length_start(slot_type, payload_length);
           if (slot_length == 0) begin
             tb_fail($sformatf(
@@ -527,6 +530,9 @@ class ura_tb_flit_checker;
   function int wire_length_full(logic [URA_PAYLOAD_BITS-1:0] bits, int payload);
     if (slot_layout_dense && bits[3:0] inside {SLOT_AR_SHORT, SLOT_AW_SHORT, URA_SLOT_W_FULL, URA_SLOT_MSG}) begin
       return dense_slot_length_start(bits[7:0], payload);
+    end
+    if (slot_layout_seq && bits[3:0] inside {URA_SLOT_AR, URA_SLOT_AW, URA_SLOT_MSG}) begin
+      return seq_slot_length_start(bits[7:0], payload);
     end
     return slot_length_full(bits, payload);
   endfunction
@@ -571,6 +577,7 @@ class ura_tb_flit_checker;
       end
       expected = model.wire_slots[dir][chan][0];
       if (slot_layout_dense) expected.slot = dense_from_default(expected.slot);
+      if (slot_layout_seq) expected.slot = seq_from_default(expected.slot);
       if (!expected.optional || (expected.slot.bits == bits && expected.slot.length == length))
         break;
       void'(model.wire_slots[dir][chan].pop_front());

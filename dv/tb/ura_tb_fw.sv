@@ -25,10 +25,13 @@ module ura_tb_fw
 
   // The format set of the adapters, from the top-level build
   bit dense_build;
+  bit seq_build;
 
   initial begin
     dense_build = (tb_top.FORMAT == ura_fmt_rom_pkg::FMT_SET_DENSE);
+    seq_build = (tb_top.FORMAT == ura_fmt_rom_pkg::FMT_SET_SEQ);
     if (dense_build) slot_layout_dense = 1'b1;
+    if (seq_build) slot_layout_seq = 1'b1;
     paddr = '0;
     psel = 1'b0;
     penable = 1'b0;
@@ -281,6 +284,17 @@ module ura_tb_fw
     writes.push_back(entry_write(int'(URA_SLOT_STRM_JOIN), 7, 4, 22));
 
     if (dense_build) dense_table(writes);
+    if (seq_build) seq_table(writes);
+  endfunction
+
+  // Entries of the sequenced set that differ from the default table. The
+  // check field of the address slots is not read.
+  function automatic void seq_table(ref fw_write_t writes[$]);
+    writes.push_back(slot_write(int'(URA_SLOT_AR), int'(URA_CHAN_AR), 16, 0, 0, 0));
+    writes.push_back(slot_write(int'(URA_SLOT_AW), int'(URA_CHAN_AW), 16, 0, 0, 0));
+
+    writes.push_back(slot_write(int'(URA_SLOT_MSG), int'(URA_CHAN_MSG), 5, 4, 3, 0));
+    writes.push_back(entry_write(int'(URA_SLOT_MSG), 0, 8, 64));
   endfunction
 
   // Entries of the dense set that differ from the default table

@@ -10,7 +10,8 @@ module ura_fmt
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
 #(
-    parameter fmt_set_e FORMAT = FMT_SET_DEFAULT
+    parameter fmt_set_e   FORMAT = FMT_SET_DEFAULT,
+    parameter fmt_image_t IMAGE  = fmt_image(FORMAT)
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,12 +33,17 @@ module ura_fmt
     output ura_fmt_evt_t fmt_csr_evt
 );
 
-  localparam fmt_rom_t ROM = fmt_rom(FORMAT);
+  localparam fmt_rom_t ROM = IMAGE.words;
   localparam fmt_bounds_t BOUNDS = fmt_rom_bounds(ROM);
-  localparam fmt_entry_table_t ENTRY = fmt_entry_table(FORMAT, ROM);
+  localparam fmt_entry_table_t ENTRY = fmt_entry_table(IMAGE);
+
+  // Read by the bound checker
+  // verilator lint_off UNUSEDPARAM
+  localparam bit STRM_ONE_WORD = fmt_strm_one_word(ENTRY);
+  // verilator lint_on UNUSEDPARAM
 
   // ROM build check
-  localparam int unsigned ROM_FAULTS = fmt_rom_faults(ROM);
+  localparam int unsigned ROM_FAULTS = fmt_rom_faults(IMAGE);
   if (ROM_FAULTS != 0) begin : g_rom_check
     $fatal(1, "Formatter ROM: %0d words can write past one payload", ROM_FAULTS);
   end

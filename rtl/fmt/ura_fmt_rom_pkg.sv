@@ -1,4 +1,4 @@
-// Formatter microcode word format and the two ROM images
+// Formatter microcode word format and the shipped ROM images
 package ura_fmt_rom_pkg;
 
   import ura_pkg::*;
@@ -29,9 +29,10 @@ package ura_fmt_rom_pkg;
   typedef logic [FMT_COUNT_BITS-1:0] fmt_count_t;
 
   // Format sets
-  typedef enum logic {
-    FMT_SET_DEFAULT = 1'b0,
-    FMT_SET_DENSE   = 1'b1
+  typedef enum logic [1:0] {
+    FMT_SET_DEFAULT = 2'd0,
+    FMT_SET_DENSE   = 2'd1,
+    FMT_SET_SEQ     = 2'd2
   } fmt_set_e;
 
   typedef enum logic [2:0] {
@@ -131,6 +132,15 @@ package ura_fmt_rom_pkg;
   localparam fmt_pc_t FMT_PROG_DENSE_W = 8'h50;
   localparam fmt_pc_t FMT_PROG_DENSE_MSG = 8'h60;
   localparam fmt_pc_t FMT_PROG_DENSE_MSG_LONG = 8'h61;
+
+  localparam fmt_pc_t FMT_PROG_SEQ_AR = 8'h40;
+  localparam fmt_pc_t FMT_PROG_SEQ_AW = 8'h48;
+  localparam fmt_pc_t FMT_PROG_SEQ_W = 8'h50;
+  localparam fmt_pc_t FMT_PROG_SEQ_W_PART = 8'h51;
+  localparam fmt_pc_t FMT_PROG_SEQ_R = 8'h54;
+  localparam fmt_pc_t FMT_PROG_SEQ_B = 8'h58;
+  localparam fmt_pc_t FMT_PROG_SEQ_MSG = 8'h5C;
+  localparam fmt_pc_t FMT_PROG_SEQ_MSG_LONG = 8'h5D;
 
   // Slot codes of the dense set
   localparam logic [3:0] FMT_SLOT_AR_SHORT = 4'd12;
@@ -388,6 +398,81 @@ package ura_fmt_rom_pkg;
     return word;
   endfunction
 
+  // Sequenced set: the default slots built over several words, with a check
+  // field on address slots and the W and message forms picked by branches
+  function automatic fmt_word_t fmt_seq_addr_word(fmt_pc_t step, logic [3:0] slot_type);
+    fmt_word_t word;
+    word = fmt_word_idle();
+    case (step)
+      8'd0:
+      word = fmt_with_op(fmt_word_slot(slot_type, 16, 8, 1), FMT_OP_EXTRACT, FMT_SRC_REC, 0, 32, 0);
+      8'd1: word = fmt_with_op(word, FMT_OP_ADD, FMT_SRC_REC, 32, 32, 0);
+      8'd2: word = fmt_with_insert(word, 64, 72, 37);
+      8'd3: word = fmt_with_op(word, FMT_OP_MASK, FMT_SRC_IMM, 0, 16, 'h00FF);
+      default: word = fmt_with_value_insert(word, FMT_SRC_ACC, 112, 16, 0);
+    endcase
+    word.end_prog = (step == 8'd4);
+    return word;
+  endfunction
+
+  function automatic fmt_word_t fmt_with_branch(fmt_word_t base, fmt_cond_e cond, int unsigned src_bit,
+                                                int unsigned width, int unsigned imm,
+                                                fmt_pc_t target);
+    fmt_word_t word;
+    word = fmt_with_op(base, FMT_OP_BRANCH, FMT_SRC_REC, src_bit, width, imm);
+    word.cond = cond;
+    word.target = target;
+    return word;
+  endfunction
+
+  function automatic fmt_word_t fmt_seq_word(fmt_pc_t offset, ura_fec_e fec_mode);
+    fmt_pc_t   base;
+    fmt_word_t word;
+    base = (fec_mode == URA_FEC_SSC3) ? FMT_BASE_FEC : FMT_BASE_NOFEC;
+    word = fmt_word_idle();
+    word.end_prog = 1'b0;
+    if (offset >= FMT_PROG_SEQ_AR && offset < FMT_PROG_SEQ_AR + 5) begin
+      return fmt_seq_addr_word(offset - FMT_PROG_SEQ_AR, URA_SLOT_AR);
+    end
+    if (offset >= FMT_PROG_SEQ_AW && offset < FMT_PROG_SEQ_AW + 5) begin
+      return fmt_seq_addr_word(offset - FMT_PROG_SEQ_AW, URA_SLOT_AW);
+    end
+    case (offset)
+      // W with every strobe set, or a branch to the partial slot
+      FMT_PROG_SEQ_W:
+      word = fmt_with_branch(fmt_word_slot(URA_SLOT_W_FULL, 18, 17, 1), FMT_COND_NE, FMT_W_STRB_BIT,
+                             URA_AXI_STRB_BITS, 0, base + FMT_PROG_SEQ_W_PART);
+      FMT_PROG_SEQ_W_PART: begin
+        word = fmt_word_slot(URA_SLOT_W_PART, 19, 16, 3);
+        word.end_prog = 1'b0;
+      end
+      FMT_PROG_SEQ_W_PART + 1: word = fmt_with_insert(fmt_word_idle(), 128, 4, 17);
+
+      // R with its header written after the data
+      FMT_PROG_SEQ_R: begin
+        word = fmt_word_slot(URA_SLOT_R, 18, 16, 2);
+        word.end_prog = 1'b0;
+      end
+      FMT_PROG_SEQ_R + 1: word = fmt_with_insert(fmt_word_idle(), 128, 4, 11);
+
+      // B through the accumulator, read before the slot opens
+      FMT_PROG_SEQ_B: word = fmt_with_op(word, FMT_OP_EXTRACT, FMT_SRC_REC, 0, 10, 0);
+      FMT_PROG_SEQ_B + 1:
+      word = fmt_with_value_insert(fmt_word_slot(URA_SLOT_B, 2, 0, 0), FMT_SRC_ACC, 4, 10, 0);
+
+      // Message with 4 data bytes, or a branch to the 8-byte form
+      FMT_PROG_SEQ_MSG:
+      word = fmt_with_branch(fmt_word_slot(URA_SLOT_MSG, 5, 4, 1), FMT_COND_NE, 32, 32, 0,
+                             base + FMT_PROG_SEQ_MSG_LONG);
+      FMT_PROG_SEQ_MSG_LONG:
+      word = fmt_with_value_insert(fmt_word_slot(URA_SLOT_MSG, 9, 8, 1), FMT_SRC_IMM, 4, 3, 4);
+
+      default:
+      word = (fec_mode == URA_FEC_SSC3) ? fmt_strm_fec_word(offset) : fmt_strm_nofec_word(offset);
+    endcase
+    return word;
+  endfunction
+
   function automatic fmt_word_t fmt_rom_word(fmt_set_e set, fmt_pc_t pc);
     fmt_pc_t  base;
     fmt_pc_t  offset;
@@ -396,6 +481,7 @@ package ura_fmt_rom_pkg;
     offset   = pc - base;
     fec_mode = pc[FMT_PC_BITS-1] ? URA_FEC_NONE : URA_FEC_SSC3;
     if (set == FMT_SET_DENSE) return fmt_dense_word(offset, fec_mode);
+    if (set == FMT_SET_SEQ) return fmt_seq_word(offset, fec_mode);
     if (fec_mode == URA_FEC_SSC3) return fmt_strm_fec_word(offset);
     return fmt_strm_nofec_word(offset);
   endfunction
@@ -455,6 +541,16 @@ package ura_fmt_rom_pkg;
         default: return base + FMT_PROG_STRM_MIDDLE;
       endcase
     end
+    if (set == FMT_SET_SEQ) begin
+      case (chan)
+        URA_CHAN_AR: return base + FMT_PROG_SEQ_AR;
+        URA_CHAN_AW: return base + FMT_PROG_SEQ_AW;
+        URA_CHAN_W: return base + FMT_PROG_SEQ_W;
+        URA_CHAN_R: return base + FMT_PROG_SEQ_R;
+        URA_CHAN_B: return base + FMT_PROG_SEQ_B;
+        default: return base + FMT_PROG_SEQ_MSG;
+      endcase
+    end
     if (chan == URA_CHAN_W && chunk == FMT_CHUNK_STROBED) return base + FMT_PROG_W_PART;
     if (set == FMT_SET_DENSE) begin
       case (chan)
@@ -473,17 +569,51 @@ package ura_fmt_rom_pkg;
 
   typedef fmt_word_t [FMT_ROM_WORDS-1:0] fmt_rom_t;
 
-  function automatic fmt_rom_t fmt_rom_build(fmt_set_e set);
-    fmt_rom_t rom;
-    for (int pc = 0; pc < FMT_ROM_WORDS; pc++) rom[pc] = fmt_rom_word(set, fmt_pc_t'(pc));
-    return rom;
+  // Entry address of every FEC mode, channel and record kind
+  localparam int unsigned FMT_ENTRY_INDEX_BITS = $bits(
+      ura_fec_e
+  ) + $bits(
+      ura_chan_e
+  ) + FMT_CHUNK_BITS;
+  localparam int unsigned FMT_ENTRIES = 1 << FMT_ENTRY_INDEX_BITS;
+
+  typedef logic [FMT_ENTRY_INDEX_BITS-1:0] fmt_entry_index_t;
+  typedef fmt_pc_t [FMT_ENTRIES-1:0] fmt_entry_pcs_t;
+
+  // A whole ROM image: the words and the entry address of every record
+  typedef struct packed {
+    fmt_rom_t       words;
+    fmt_entry_pcs_t entry;
+  } fmt_image_t;
+
+  function automatic fmt_image_t fmt_image_build(fmt_set_e set);
+    fmt_image_t       image;
+    fmt_entry_index_t index;
+    for (int pc = 0; pc < FMT_ROM_WORDS; pc++) image.words[pc] = fmt_rom_word(set, fmt_pc_t'(pc));
+    for (int entry = 0; entry < FMT_ENTRIES; entry++) begin
+      index = fmt_entry_index_t'(entry);
+      image.entry[entry] = fmt_entry(
+          set,
+          ura_chan_e'(index[FMT_CHUNK_BITS+:$bits(
+              ura_chan_e
+          )]),
+          ura_fec_e'(index[FMT_ENTRY_INDEX_BITS-1]),
+          fmt_chunk_e'(index[FMT_CHUNK_BITS-1:0])
+      );
+    end
+    return image;
   endfunction
 
-  localparam fmt_rom_t FMT_ROM_DEFAULT = fmt_rom_build(FMT_SET_DEFAULT);
-  localparam fmt_rom_t FMT_ROM_DENSE = fmt_rom_build(FMT_SET_DENSE);
+  localparam fmt_image_t FMT_IMAGE_DEFAULT = fmt_image_build(FMT_SET_DEFAULT);
+  localparam fmt_image_t FMT_IMAGE_DENSE = fmt_image_build(FMT_SET_DENSE);
+  localparam fmt_image_t FMT_IMAGE_SEQ = fmt_image_build(FMT_SET_SEQ);
 
-  function automatic fmt_rom_t fmt_rom(fmt_set_e set);
-    return (set == FMT_SET_DENSE) ? FMT_ROM_DENSE : FMT_ROM_DEFAULT;
+  function automatic fmt_image_t fmt_image(fmt_set_e set);
+    case (set)
+      FMT_SET_DENSE: return FMT_IMAGE_DENSE;
+      FMT_SET_SEQ:   return FMT_IMAGE_SEQ;
+      default:       return FMT_IMAGE_DEFAULT;
+    endcase
   endfunction
 
   // Largest count a word can add to a length, after saturation
@@ -505,13 +635,22 @@ package ura_fmt_rom_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Number of ROM words that could write past one payload or leave their half
-  function automatic int unsigned fmt_rom_faults(fmt_rom_t rom);
+  // Number of ROM words that could write past one payload or leave their half,
+  // and of entry addresses in the wrong half
+  function automatic int unsigned fmt_rom_faults(fmt_image_t image);
+    fmt_rom_t    rom;
     int unsigned faults;
     int unsigned payload;
     int unsigned limit;
     fmt_word_t   word;
+    fmt_entry_index_t index;
+    rom    = image.words;
     faults = 0;
+    for (int entry = 0; entry < FMT_ENTRIES; entry++) begin
+      index = fmt_entry_index_t'(entry);
+      // FEC on (index bit 6 set) enters the lower half
+      if (image.entry[entry][FMT_PC_BITS-1] == index[FMT_ENTRY_INDEX_BITS-1]) faults++;
+    end
     for (int pc = 0; pc < FMT_ROM_WORDS; pc++) begin
       word    = rom[pc];
       payload = (pc < FMT_HALF_WORDS) ? URA_PAYLOAD_FEC_BYTES : URA_PAYLOAD_MAX_BYTES;
@@ -595,34 +734,32 @@ package ura_fmt_rom_pkg;
 
   // Entry words of every FEC mode, channel and chunk kind, so that the fetch
   // of a new record is a small constant table rather than a ROM read
-  localparam int unsigned FMT_ENTRY_INDEX_BITS = $bits(
-      ura_fec_e
-  ) + $bits(
-      ura_chan_e
-  ) + FMT_CHUNK_BITS;
-  localparam int unsigned FMT_ENTRIES = 1 << FMT_ENTRY_INDEX_BITS;
-
-  typedef logic [FMT_ENTRY_INDEX_BITS-1:0] fmt_entry_index_t;
   typedef fmt_fetch_t [FMT_ENTRIES-1:0] fmt_entry_table_t;
 
-  function automatic fmt_entry_table_t fmt_entry_table(fmt_set_e set, fmt_rom_t rom);
+  function automatic fmt_entry_table_t fmt_entry_table(fmt_image_t image);
     fmt_entry_table_t table_words;
-    fmt_entry_index_t index;
     for (int entry = 0; entry < FMT_ENTRIES; entry++) begin
-      index = fmt_entry_index_t'(entry);
-      table_words[entry] = fmt_fetch(
-          rom,
-          fmt_entry(
-              set,
-              ura_chan_e'(index[FMT_CHUNK_BITS+:$bits(
-                  ura_chan_e
-              )]),
-              ura_fec_e'(index[FMT_ENTRY_INDEX_BITS-1]),
-              fmt_chunk_e'(index[FMT_CHUNK_BITS-1:0]))
-      );
+      table_words[entry] = fmt_fetch(image.words, image.entry[entry]);
     end
     return table_words;
   endfunction
+
+  // Stream records issue one word a cycle when every stream entry is a
+  // whole program without a branch
+  // verilator lint_off UNUSEDSIGNAL  // the channel bits and the sequencing fields are read
+  function automatic bit fmt_strm_one_word(fmt_entry_table_t entries);
+    fmt_entry_index_t index;
+    fmt_word_t        word;
+    for (int entry = 0; entry < FMT_ENTRIES; entry++) begin
+      index = fmt_entry_index_t'(entry);
+      word  = entries[entry].word;
+      if (ura_chan_e'(index[FMT_CHUNK_BITS+:$bits(ura_chan_e)]) == URA_CHAN_STRM &&
+          (!word.end_prog || word.op == FMT_OP_BRANCH || word.count_branch))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Count of a word, taken from the record that the word will execute on
   typedef struct packed {

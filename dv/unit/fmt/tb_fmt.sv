@@ -39,6 +39,7 @@ module tb_fmt;
       (1 << KIND_STRM_LAST) | (1 << KIND_STRM_FULL);
   localparam int unsigned OFFSET_KINDS = 5;
   localparam int unsigned NUM_SETS = 2;
+  localparam int unsigned ROM_SETS = 3;
 
   // Plain flits that may leave after credit is due, the flits the window has
   // already opened ahead of the one that takes the block
@@ -1191,7 +1192,7 @@ module tb_fmt;
     return (word.count_max < field_max) ? word.count_max : field_max;
   endfunction
 
-  function automatic int unsigned rom_walk_path(bit dense_set, int unsigned pc,
+  function automatic int unsigned rom_walk_path(int set, int unsigned pc,
                                                 int unsigned slot_len, int unsigned payload,
                                                 int unsigned depth);
     ura_fmt_rom_pkg::fmt_word_t word;
@@ -1200,7 +1201,7 @@ module tb_fmt;
     int unsigned bulk;
     faults = 0;
     if (depth > 16) return 1;
-    word   = dense_set ? ura_fmt_rom_pkg::FMT_ROM_DENSE[pc] : ura_fmt_rom_pkg::FMT_ROM_DEFAULT[pc];
+    word   = ura_fmt_rom_pkg::fmt_image(ura_fmt_rom_pkg::fmt_set_e'(set)).words[pc];
     length = slot_len;
     if (word.slot_start) begin
       length = word.len_base + (word.len_add_count ? count_bound(word) : 0);
@@ -1216,27 +1217,25 @@ module tb_fmt;
       faults++;
     if (word.op == ura_fmt_rom_pkg::FMT_OP_BRANCH || word.count_branch) begin
       if (word.target / 128 != pc / 128) faults++;
-      faults += rom_walk_path(dense_set, word.target, slot_len, payload, depth + 1);
+      faults += rom_walk_path(set, word.target, slot_len, payload, depth + 1);
     end
     if (!word.end_prog)
-      faults += rom_walk_path(dense_set, (pc + 1) % 256, length, payload, depth + 1);
+      faults += rom_walk_path(set, (pc + 1) % 256, length, payload, depth + 1);
     return faults;
   endfunction
 
+  // Every shipped set, the sequenced one included
   function automatic void rom_walk();
     int unsigned faults;
-    for (int set = 0; set < NUM_SETS; set++) begin
+    ura_fmt_rom_pkg::fmt_entry_index_t index;
+    for (int set = 0; set < ROM_SETS; set++) begin
       for (int mode = 0; mode < 2; mode++) begin
         for (int chan = 0; chan < URA_NUM_CHAN; chan++) begin
           for (int chunk = 0; chunk < ura_fmt_rom_pkg::FMT_CHUNK_KINDS; chunk++) begin
+            index = {1'(mode), 3'(chan), 3'(chunk)};
             faults = rom_walk_path(
-                1'(set),
-                ura_fmt_rom_pkg::fmt_entry(
-                    ura_fmt_rom_pkg::fmt_set_e'(set),
-                    ura_chan_e'(chan),
-                    ura_fec_e'(mode),
-                    ura_fmt_rom_pkg::fmt_chunk_e'(chunk)
-                ),
+                set,
+                ura_fmt_rom_pkg::fmt_image(ura_fmt_rom_pkg::fmt_set_e'(set)).entry[index],
                 0,
                 payload_len(
                     ura_fec_e'(mode)
