@@ -7,11 +7,18 @@ word drives a field unit and a bulk mover that write the slot straight into a
 window of three flit payloads. The retry unit takes the front flit of the window
 whenever it has a flit slot to fill.
 
-Two ROM images are built into the RTL. The default set writes the slot layouts
-of the interface specification, and the dense set writes shorter layouts for
-some AXI and message records. The ``FORMAT`` parameter of ``ura_fmt`` picks
-one (``FMT_SET_DEFAULT``, the default, or ``FMT_SET_DENSE``), and the receiving
-side must load the matching parser table.
+The ROM image is a parameter of ``ura_fmt``, so a new flit format needs new
+microcode and a matching parser table, and no RTL change. An image
+(``fmt_image_t`` in the ROM package) holds the 256 words and the entry address
+of every FEC mode, channel and record kind. Three images are built into the
+RTL. The default set writes the slot layouts of the interface specification,
+the dense set writes shorter layouts for some AXI and message records, and the
+sequenced set writes the default records over programs of several words and
+branches. The ``FORMAT`` parameter picks one (``FMT_SET_DEFAULT``, the
+default, ``FMT_SET_DENSE`` or ``FMT_SET_SEQ``), and the ``IMAGE`` parameter,
+whose default is ``fmt_image(FORMAT)``, takes any other image as a constant.
+``ura_top`` passes both on as ``FORMAT`` and ``FMT_IMAGE``. The receiving side
+must load the parser table that matches the image.
 
 Pipeline
 --------
@@ -48,8 +55,14 @@ one bubble. A record accepted in the same cycle as the taken branch waits in a
 hold register, and dispatch stays stopped until it has been issued. A program
 that branches at its entry word therefore costs three dispatch cycles, the
 branch word, the bubble and the target word, and its slot reaches the PHY two
-cycles later than that of a one-word program. This is why every program of both
-sets picks its slot form through the record kind instead of a branch.
+cycles later than that of a one-word program. This is why every program of the
+default and dense sets picks its slot form through the record kind instead of
+a branch.
+
+A taken count branch still runs the accumulator op of its word, because the
+accumulator is written whenever a word executes. Only the slot writes are
+annulled. The accumulator keeps its value from one program to the next and is
+cleared only while the link is down.
 
 Microcode word
 --------------
@@ -275,8 +288,10 @@ A count of 52 to 55 picks a different program only with FEC off, because with
 FEC on a last or full-control chunk never holds more than 49 bytes. The FEC-on
 words at 0x24 and 0x25 are unused.
 
-Every program of both sets is one word, so every record reaches the front flit
-in t3 and the PHY five cycles after its protocol handshake on an idle link.
+Every program of the default and dense sets is one word, so every record
+reaches the front flit in t3 and the PHY five cycles after its protocol
+handshake on an idle link. The sequenced set has its own entry points, listed
+in its section below.
 
 Stream chunk programs
 ---------------------
@@ -482,6 +497,122 @@ The stream entries are the default ones for the FEC mode in use.
 The parser reads bits past the end of a slot as zero, so the 64-bit message
 field rebuilds the short form with zero upper bits.
 
+Sequenced format set
+--------------------
+
+The sequenced set carries the records of the default set, and builds most
+slots over several words so that it runs the whole sequencer: multi-word
+programs, both outcomes of the compare-branch with the hold register behind a
+taken one, every field op, and field inserts written after the slot has been
+placed. It is also meant as a worked example for new formats. Stream chunks
+use the default programs, so stream records still take one cycle each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 66
+
+   * - slot
+     - type
+     - length
+     - contents
+   * - AR, AW
+     - 1, 2
+     - 16
+     - as in the default set, and a check field at bits 127:112 that holds the
+       low byte of address bits 31:0 plus address bits 63:32 (bits 119:112),
+       with bits 127:120 zero
+   * - W
+     - 3, 4
+     - 18, 19
+     - as in the default set
+   * - R, B
+     - 5, 6
+     - 18, 2
+     - as in the default set
+   * - MSG
+     - 10
+     - 5 or 9
+     - as in the dense set
+
+The parser does not read the check field. It shows the accumulator arithmetic
+on the wire, where the testbenches compare it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - address
+     - word (the same in both halves, FEC-on addresses)
+   * - 0x40
+     - slot_start, slot_type 1, len_base 16, bulk 8 bytes from 0 to 1, extract
+       record bits 31:0
+   * - 0x41
+     - add record bits 63:32
+   * - 0x42
+     - insert record bits 64 to 100 at slot bit 72
+   * - 0x43
+     - mask with the immediate 0x00FF (16 bits)
+   * - 0x44
+     - end_prog, insert 16 accumulator bits at slot bit 112
+   * - 0x48
+     - the AW program, as 0x40 to 0x44 with slot_type 2
+   * - 0x50
+     - end_prog, slot_start, slot_type 3, len_base 18, bulk 17 bytes from 0 to
+       1, compare-branch on record bits 144:129 (``strb_n``) against 0, taken
+       if not equal, to 0x51
+   * - 0x51
+     - slot_start, slot_type 4, len_base 19, bulk 16 bytes from 0 to 3
+   * - 0x52
+     - end_prog, insert record bits 128 to 144 at slot bit 4
+   * - 0x54
+     - slot_start, slot_type 5, len_base 18, bulk 16 bytes from 0 to 2
+   * - 0x55
+     - end_prog, insert record bits 128 to 138 at slot bit 4
+   * - 0x58
+     - extract record bits 9:0, before any slot is open
+   * - 0x59
+     - end_prog, slot_start, slot_type 6, len_base 2, insert 10 accumulator
+       bits at slot bit 4
+   * - 0x5C
+     - end_prog, slot_start, slot_type 10, len_base 5, bulk 4 bytes from 0 to
+       1, compare-branch on record bits 63:32 against 0, taken if not equal, to
+       0x5D
+   * - 0x5D
+     - end_prog, slot_start, slot_type 10, len_base 9, bulk 8 bytes from 0 to
+       1, insert the immediate 4 (3 bits) at slot bit 4
+
+Every record kind of a channel enters at the same address, so the W and
+message forms are picked by the branch. The dispatch cycles per record are
+below. A taken branch costs its own word and a bubble, and a record accepted in
+that cycle waits in the hold register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - record
+     - cycles
+   * - AR, AW
+     - 5
+   * - W with all strobes, message with data bits 63:32 zero
+     - 1 (branch not taken)
+   * - W with a strobe clear, message with data bits 63:32 set
+     - 3 (branch taken, bubble, target word) and 1 more word for W
+   * - R, B
+     - 2
+   * - stream chunk
+     - 1
+
+The matching parser table differs from the default one in the entries below.
+
+.. code-block:: c
+
+   ura_parse_slot(URA_SLOT_AR, URA_CHAN_AR, 16, 0, 0, 0);
+   ura_parse_slot(URA_SLOT_AW, URA_CHAN_AW, 16, 0, 0, 0);
+
+   ura_parse_slot(URA_SLOT_MSG, URA_CHAN_MSG, 5, 4, 3, 0);
+   ura_parse_entry(URA_SLOT_MSG, 0, 8, 64);
+
 ROM check
 ---------
 
@@ -490,11 +621,15 @@ elaboration and stops with ``$fatal`` if any word can open a slot of zero length
 or longer than its half's payload, write a header past its shortest slot or
 take more than 22 control bits, move or insert past the longest slot it can
 open (or past the payload, for a word that does not open a slot), move more
-than 52 bytes, read past the record, or branch into the other half. Lengths
+than 52 bytes, read past the record, or branch into the other half, or if an
+entry address lies in the half of the other FEC mode. Lengths
 taken from the record are bounded by the count saturation. Slang and ``verilator --lint-only`` fail
 on it, so ``make lint`` fails. The unit testbench also walks every program path
-of both sets from every entry point with its own code and fails on the same
-faults, because the simulation build is run with ``-Wno-fatal``.
+of the three sets from every entry point with its own code and fails on the same
+faults, because the simulation build is run with ``-Wno-fatal``. The check
+cannot see a later word that writes past the slot its own start word opened,
+because it bounds such a word by the payload. That case raises
+``rom_overrun`` when it runs.
 
 Packing window
 --------------
@@ -515,9 +650,11 @@ flits in the same cycle, and so does a field whose bits cross it.
 ``fmt_rty_valid_t3`` is high when the window holds at least one byte and no
 multi-word program is still writing a slot that starts in the front flit. A
 multi-word program may open its slot in a front flit that is already valid,
-which then drops ``fmt_rty_valid_t3`` until the program ends. None of the
-current programs writes after its start word, so this case is kept for future
-microcode. When ``rty_fmt_take_t3`` is high with it, the front flit leaves as
+which then drops ``fmt_rty_valid_t3`` until the program ends. The address, W
+partial and R programs of the sequenced set write after their start word, and
+so do the random images of the unit testbench. A later word writes at the
+slot's own position, around a credit block gap if the start word opened one,
+so its field lands in both flits when the slot straddles. When ``rty_fmt_take_t3`` is high with it, the front flit leaves as
 it is, its unused tail reading as a NOP slot. A take while valid is low has no
 effect. With FEC on, payload bytes 52 to 57 are driven to zero.
 

@@ -3,7 +3,9 @@
 // verilator lint_off WIDTHTRUNC
 // verilator lint_off BLKSEQ  // testbench bookkeeping in clocked processes is blocking on purpose
 `timescale 1ps / 1ps
-module tb_fmtprs;
+module tb_fmtprs #(
+    parameter int unsigned IMAGE_SEED = 1
+);
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
   import tb_fmtprs_pkg::*;
@@ -78,67 +80,70 @@ module tb_fmtprs;
       .vc_csr_evt('0)
   );
 
-  // Formatters of both sets; the one not in use is held down
-  logic dense;
+  // One formatter for every shipped set and random image; those not in use are held down
+  logic [2:0] active;
   logic lan_all_down;
   ura_fec_e lan_all_fec_mode;
   logic vc_fmt_valid_t1;
   ura_chan_e vc_fmt_chan_t1;
   ura_rec_image_t vc_fmt_rec_t1;
-  logic [1:0] fmt_vc_ready;
-  logic [1:0] fmt_rty_valid;
-  ura_payload_t fmt_rty_payload[2];
-  logic [1:0] fmt_rty_credit;
-  ura_fmt_evt_t fmt_csr_evt[2];
+  logic [NUM_SETS-1:0] fmt_vc_ready;
+  logic [NUM_SETS-1:0] fmt_rty_valid;
+  ura_payload_t fmt_rty_payload[NUM_SETS];
+  logic [NUM_SETS-1:0] fmt_rty_credit;
+  ura_fmt_evt_t fmt_csr_evt[NUM_SETS];
+  fmt_pc_t fmt_entry_pc[NUM_SETS];
+  logic [NUM_SETS-1:0] fmt_overrun;
   logic rty_fmt_take_t3;
   logic rty_fmt_credit_due;
 
-  ura_fmt #(
-      .FORMAT(FMT_SET_DEFAULT)
-  ) u_fmt_default (
-      .clk(clk),
-      .rst_n(rst_n),
-      .vc_fmt_valid_t1(vc_fmt_valid_t1 && !dense),
-      .vc_fmt_chan_t1(vc_fmt_chan_t1),
-      .vc_fmt_rec_t1(vc_fmt_rec_t1),
-      .fmt_vc_ready_t1(fmt_vc_ready[0]),
-      .fmt_rty_valid_t3(fmt_rty_valid[0]),
-      .fmt_rty_payload_t3(fmt_rty_payload[0]),
-      .fmt_rty_credit_t3(fmt_rty_credit[0]),
-      .rty_fmt_take_t3(rty_fmt_take_t3 && !dense),
-      .rty_fmt_credit_due(rty_fmt_credit_due),
-      .lan_all_fec_mode(lan_all_fec_mode),
-      .lan_all_down(lan_all_down || dense),
-      .fmt_csr_evt(fmt_csr_evt[0])
-  );
+  for (genvar index = 0; index < NUM_SETS; index++) begin : g_fmt
+    localparam fmt_image_t IMAGE = (index < SHIPPED_SETS) ? fmt_image(fmt_set_e'(index)) :
+        fmt_image_t'(random_image(IMAGE_SEED + index - SHIPPED_SETS));
 
-  ura_fmt #(
-      .FORMAT(FMT_SET_DENSE)
-  ) u_fmt_dense (
-      .clk(clk),
-      .rst_n(rst_n),
-      .vc_fmt_valid_t1(vc_fmt_valid_t1 && dense),
-      .vc_fmt_chan_t1(vc_fmt_chan_t1),
-      .vc_fmt_rec_t1(vc_fmt_rec_t1),
-      .fmt_vc_ready_t1(fmt_vc_ready[1]),
-      .fmt_rty_valid_t3(fmt_rty_valid[1]),
-      .fmt_rty_payload_t3(fmt_rty_payload[1]),
-      .fmt_rty_credit_t3(fmt_rty_credit[1]),
-      .rty_fmt_take_t3(rty_fmt_take_t3 && dense),
-      .rty_fmt_credit_due(rty_fmt_credit_due),
-      .lan_all_fec_mode(lan_all_fec_mode),
-      .lan_all_down(lan_all_down || !dense),
-      .fmt_csr_evt(fmt_csr_evt[1])
-  );
+    ura_fmt #(
+        .IMAGE(IMAGE)
+    ) u_fmt (
+        .clk(clk),
+        .rst_n(rst_n),
+        .vc_fmt_valid_t1(vc_fmt_valid_t1 && active == 3'(index)),
+        .vc_fmt_chan_t1(vc_fmt_chan_t1),
+        .vc_fmt_rec_t1(vc_fmt_rec_t1),
+        .fmt_vc_ready_t1(fmt_vc_ready[index]),
+        .fmt_rty_valid_t3(fmt_rty_valid[index]),
+        .fmt_rty_payload_t3(fmt_rty_payload[index]),
+        .fmt_rty_credit_t3(fmt_rty_credit[index]),
+        .rty_fmt_take_t3(rty_fmt_take_t3 && active == 3'(index)),
+        .rty_fmt_credit_due(rty_fmt_credit_due),
+        .lan_all_fec_mode(lan_all_fec_mode),
+        .lan_all_down(lan_all_down || active != 3'(index)),
+        .fmt_csr_evt(fmt_csr_evt[index])
+    );
+
+    assign fmt_entry_pc[index] = u_fmt.entry_fetch.pc;
+    assign fmt_overrun[index]  = fmt_csr_evt[index].rom_overrun;
+
+    // The model runs the image built again at run time, which must equal the
+    // one built at elaboration
+    if (index >= SHIPPED_SETS) begin : g_same
+      initial begin
+        if (image_bits_t'(IMAGE) != random_image(IMAGE_SEED + index - SHIPPED_SETS)) begin
+          $display("FAIL fmtprs: random image %0d differs between elaboration and run time",
+                   IMAGE_SEED + index - SHIPPED_SETS);
+          $fatal(1);
+        end
+      end
+    end
+  end
 
   logic fmt_ready;
   logic fmt_valid;
   ura_payload_t fmt_payload;
   logic fmt_credit;
-  assign fmt_ready = fmt_vc_ready[dense];
-  assign fmt_valid = fmt_rty_valid[dense];
-  assign fmt_payload = fmt_rty_payload[dense];
-  assign fmt_credit = fmt_rty_credit[dense];
+  assign fmt_ready = fmt_vc_ready[active];
+  assign fmt_valid = fmt_rty_valid[active];
+  assign fmt_payload = fmt_rty_payload[active];
+  assign fmt_credit = fmt_rty_credit[active];
 
   // Parser
   logic rty_prs_valid_r4;
@@ -215,9 +220,10 @@ module tb_fmtprs;
   int slot_have;
   longint unsigned slots_started;
   int slot_offset[$];
-  bit offset_reached[2][2][4][64];
+  bit offset_reached[NUM_SETS][2][4][64];
   int boundary_inserts;
-  bit kind_seen[2][2][URA_NUM_CHAN][KIND_COUNT];
+  bit kind_seen[NUM_SETS][2][URA_NUM_CHAN][KIND_COUNT];
+  longint unsigned words_seen[NUM_SETS][8];
 
   function automatic void fail(input string why);
     failures++;
@@ -256,21 +262,21 @@ module tb_fmtprs;
   function automatic void record_accepted(ura_chan_e chan, ura_rec_image_t rec);
     slot_image_t slot, layout;
     parse_result_t result;
-    fmt_fetch_t picked;
     int entry, words;
-    bit single;
     slot = run_program(set, fec, chan, rec, 1, entry, words);
-    layout = encode_layout(set, fec, chan, rec);
     kind_seen[set][fec][chan][record_kind(chan, rec)] = 1'b1;
+    words_seen[set][(words > 7) ? 7 : words]++;
 
-    // Entry word picked in t1 against the model's entry and word count
-    picked = dense ? u_fmt_dense.entry_fetch : u_fmt_default.entry_fetch;
-    single = picked.word.end_prog && picked.word.op != FMT_OP_BRANCH && !picked.word.count_branch;
-    if (int'(picked.pc) != entry || single != (words == 1) || words != 1) begin
-      fail($sformatf("channel %0d kind %0d: entry %02x of %0d words, formatter picked %02x%s", chan,
-                     record_kind(chan, rec), entry, words, picked.pc,
-                     single ? " (one word)" : " (more words)"));
+    // Entry word picked in t1 against the model's entry
+    if (int'(fmt_entry_pc[set]) != entry) begin
+      fail($sformatf("channel %0d kind %0d: entry %02x of %0d words, formatter picked %02x", chan,
+                     record_kind(chan, rec), entry, words, fmt_entry_pc[set]));
     end
+    if (set < SHIPPED_SETS && set != SET_SEQ && words != 1) begin
+      fail($sformatf("channel %0d kind %0d: program at %02x ran %0d words", chan,
+                     record_kind(chan, rec), entry, words));
+    end
+    layout = (set < SHIPPED_SETS) ? encode_layout(set, fec, chan, rec) : slot;
     if (slot.length < 0 || slot.length != layout.length || slot.bits != layout.bits) begin
       fail($sformatf("model fault: channel %0d program gives %0d bytes %s, layout %0d bytes %s",
                      chan, slot.length, hex_bytes(slot.bits, 58), layout.length,
@@ -450,7 +456,7 @@ module tb_fmtprs;
       fail($sformatf("protocol error event %b with no error expected after %0d records", prs_csr_evt,
                      received));
     end
-    if (rst_n && (fmt_csr_evt[0].rom_overrun || fmt_csr_evt[1].rom_overrun)) fail("rom_overrun pulsed");
+    if (rst_n && fmt_overrun != '0) fail("rom_overrun pulsed");
   end
 
   // APB firmware
@@ -895,7 +901,19 @@ module tb_fmtprs;
     set = which_set;
     fec = which_fec;
     link_down();
-    dense <= (set == SET_DENSE);
+    active <= 3'(set);
+
+    // A random image runs traffic through its own table only
+    if (set >= SHIPPED_SETS) begin
+      program_table(random_table(IMAGE_SEED + set - SHIPPED_SETS, fec));
+      faithful = 0;
+      altered = 0;
+      link_up();
+      random_traffic(1500, "random image");
+      $display("set %0d fec %0d (random image %0d): %0d records, %0d flits, %0d with a credit block",
+               set, fec, IMAGE_SEED + set - SHIPPED_SETS, faithful + altered, flits_taken, credit_flits);
+      return;
+    end
     base = base_table(set, fec);
 
     // Default or dense table, refused writes, traffic and the offset sweep
@@ -946,10 +964,10 @@ module tb_fmtprs;
     ura_fec_e modes[2] = '{URA_FEC_SSC3, URA_FEC_NONE};
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    build_roms();
+    build_roms(IMAGE_SEED);
     failures = 0;
     cycle = 0;
-    dense = 1'b0;
+    active = 3'(SET_DEFAULT);
     set = SET_DEFAULT;
     fec = URA_FEC_SSC3;
     apb_paddr = '0;
@@ -987,17 +1005,19 @@ module tb_fmtprs;
     repeat (2) @(posedge clk);
 
     foreach (modes[m]) begin
-      run_config(SET_DEFAULT, modes[m]);
-      run_config(SET_DENSE, modes[m]);
+      for (int s = 0; s < NUM_SETS; s++) run_config(s, modes[m]);
     end
 
-    // Coverage of the word operations, offsets and boundary inserts
-    for (int s = 0; s < 2; s++) begin
+    // Coverage of the word operations, program lengths, offsets and boundary inserts
+    for (int s = 0; s < NUM_SETS; s++) begin
       for (int k = 0; k < int'(COV_KINDS); k++) begin
         $display("set %0d %s: %0d", s, cov_name(k), op_seen[s][k]);
       end
+      $display("set %0d records by words run (1 to 7 or more): %0d %0d %0d %0d %0d %0d %0d", s,
+               words_seen[s][1], words_seen[s][2], words_seen[s][3], words_seen[s][4],
+               words_seen[s][5], words_seen[s][6], words_seen[s][7]);
     end
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < SHIPPED_SETS; s++) begin
       for (int k = 0; k < int'(COV_COUNT_SATURATED); k++) begin
         if (op_used(s, cov_e'(k)) && op_seen[s][k] == 0) begin
           fail($sformatf("set %0d never ran %s", s, cov_name(k)));
@@ -1008,8 +1028,16 @@ module tb_fmtprs;
       end
     end
 
+    // The random images together run every word operation
+    for (int k = 0; k < int'(COV_COUNT_SATURATED); k++) begin
+      longint unsigned total;
+      total = 0;
+      for (int s = SHIPPED_SETS; s < NUM_SETS; s++) total += op_seen[s][k];
+      if (total == 0) fail($sformatf("no random image ran %s", cov_name(k)));
+    end
+
     // Every record kind of every channel in each set and FEC mode
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < SHIPPED_SETS; s++) begin
       for (int f = 0; f < 2; f++) begin
         for (int c = 0; c < URA_NUM_CHAN; c++) begin
           for (int k = 0; k < int'(KIND_COUNT); k++) begin
@@ -1023,7 +1051,7 @@ module tb_fmtprs;
     if (op_seen[SET_DEFAULT][COV_COUNT_SATURATED] == 0 && op_seen[SET_DENSE][COV_COUNT_SATURATED] == 0) begin
       $display("note: no count reached its saturation (legal records never exceed it)");
     end
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < SHIPPED_SETS; s++) begin
       for (int f = 0; f < 2; f++) begin
         for (int k = 0; k < 4; k++) begin
           string reached;

@@ -12,9 +12,15 @@ package tb_fmtprs_pkg;
 
   `include "ura_tb_layout.svh"
   `include "ura_tb_layout_dense.svh"
+  `include "ura_tb_layout_seq.svh"
 
+  // Shipped sets first, then the random images
   localparam int SET_DEFAULT = 0;
   localparam int SET_DENSE = 1;
+  localparam int SET_SEQ = 2;
+  localparam int SHIPPED_SETS = 3;
+  localparam int RANDOM_SETS = 3;
+  localparam int NUM_SETS = SHIPPED_SETS + RANDOM_SETS;
   localparam int FEC_OFF_BASE = 'h80;
   localparam int MAX_STEPS = 16;
   localparam int LANE7 = 7 * URA_REC_LANE_BITS;
@@ -96,7 +102,7 @@ package tb_fmtprs_pkg;
     endcase
   endfunction
 
-  longint unsigned op_seen[2][COV_KINDS];
+  longint unsigned op_seen[NUM_SETS][COV_KINDS];
 
   function automatic uword_t blank_word();
     uword_t word;
@@ -164,18 +170,378 @@ package tb_fmtprs_pkg;
     return word;
   endfunction
 
+  // Word bits as the formatter notes list them, from end_prog at bit 123 down
+  typedef struct packed {
+    logic       end_prog;
+    logic       slot_start;
+    logic [15:0] head;
+    logic [4:0] head_ctrl_width;
+    logic [5:0] len_base;
+    logic       len_add_count;
+    logic [8:0] count_bit;
+    logic [4:0] count_width;
+    logic [5:0] count_max;
+    logic       count_branch;
+    logic [5:0] bulk_len;
+    logic       bulk_add_count;
+    logic [5:0] bulk_src;
+    logic [5:0] bulk_dst;
+    logic [2:0] op;
+    logic [1:0] src;
+    logic       cond_ne;
+    logic [8:0] src_bit;
+    logic [8:0] dst_bit;
+    logic [5:0] width_m1;
+    logic [15:0] imm;
+    logic [7:0] target;
+  } word_bits_t;
+
+  typedef struct packed {
+    word_bits_t [255:0] words;
+    logic [127:0][7:0] entry;
+  } image_bits_t;
+
+  function automatic uword_t unpack_word(word_bits_t bits);
+    uword_t word;
+    word.used = 1;
+    word.end_prog = bits.end_prog;
+    word.slot_start = bits.slot_start;
+    word.head = bits.head;
+    word.head_ctrl_width = int'(bits.head_ctrl_width);
+    word.len_base = int'(bits.len_base);
+    word.len_add_count = bits.len_add_count;
+    word.count_bit = int'(bits.count_bit);
+    word.count_width = int'(bits.count_width);
+    word.count_max = int'(bits.count_max);
+    word.count_branch = bits.count_branch;
+    word.bulk_len = int'(bits.bulk_len);
+    word.bulk_add_count = bits.bulk_add_count;
+    word.bulk_src = int'(bits.bulk_src);
+    word.bulk_dst = int'(bits.bulk_dst);
+    word.op = op_e'(int'(bits.op));
+    word.src = src_e'(int'(bits.src));
+    word.cond_ne = bits.cond_ne;
+    word.src_bit = int'(bits.src_bit);
+    word.dst_bit = int'(bits.dst_bit);
+    word.width = int'(bits.width_m1) + 1;
+    word.imm = bits.imm;
+    word.target = int'(bits.target);
+    return word;
+  endfunction
+
+  // Random images are built at elaboration, so the generator is a plain
+  // xorshift in constant functions
+  `define TB_DRAW(value, low, high) \
+    begin \
+      rng = rng ^ (rng << 13); \
+      rng = rng ^ (rng >> 17); \
+      rng = rng ^ (rng << 5); \
+      value = (low) + int'(rng % 32'((high) - (low) + 1)); \
+    end
+
+  function automatic logic [31:0] rng_seed(int unsigned seed, int unsigned stream);
+    logic [31:0] rng;
+    rng = 32'(seed) * 32'd2654435761 + 32'(stream) * 32'd40503 + 32'd12345;
+    if (rng == '0) rng = 32'd1;
+    return rng;
+  endfunction
+
+  // Slot length of every type in each half (0 FEC on, 1 FEC off), shared by
+  // the image and its parser table
+  function automatic int random_length(int unsigned seed, int half, int slot_type);
+    logic [31:0] rng;
+    int value, pick;
+    rng = rng_seed(seed, 1 + 16 * half + slot_type);
+    `TB_DRAW(pick, 0, 9)
+    `TB_DRAW(value, 1, 12)
+    if (pick >= 5) `TB_DRAW(value, 13, 30)
+    if (pick >= 8) `TB_DRAW(value, 31, (half == 0) ? 52 : 58)
+    return value;
+  endfunction
+
+  // Constant functions take no outputs, so every helper below starts its own
+  // generator from a key that names the word and the choice
+
+  // Field op of a word that has no slot open yet (length 0), or of a word
+  // writing into a slot of the given length. Inserts and bulk moves stay
+  // inside the slot and off the type nibble.
+  function automatic word_bits_t random_op(word_bits_t base, int slot_len, logic [31:0] key);
+    logic [31:0] rng;
+    word_bits_t word;
+    int op, src, width, position;
+    rng  = key;
+    word = base;
+    `TB_DRAW(op, 0, 4)
+    if (slot_len == 0 && op == 2) op = 1;
+    `TB_DRAW(src, 0, 2)
+    `TB_DRAW(width, 1, 64)
+    if (op == 2 && width > 8 * slot_len - 4) width = 8 * slot_len - 4;
+    word.op = 3'(op);
+    word.src = 2'(src);
+    word.width_m1 = 6'(width - 1);
+    `TB_DRAW(position, 0, 511 - width + 1)
+    word.src_bit = 9'(position);
+    if (op == 2) begin
+      `TB_DRAW(position, 4, 8 * slot_len - width)
+      word.dst_bit = 9'(position);
+    end
+    `TB_DRAW(position, 0, 65535)
+    word.imm = 16'(position);
+    return word;
+  endfunction
+
+  function automatic word_bits_t random_bulk(word_bits_t base, int slot_len, logic [31:0] key);
+    logic [31:0] rng;
+    word_bits_t word;
+    int length, position;
+    rng  = key;
+    word = base;
+    `TB_DRAW(position, 0, 2)
+    if (position != 0 && slot_len >= 2) begin
+      `TB_DRAW(position, 1, slot_len - 1)
+      word.bulk_dst = 6'(position);
+      `TB_DRAW(length, 1, slot_len - position)
+      if (length > 52) length = 52;
+      word.bulk_len = 6'(length);
+      `TB_DRAW(position, 0, 64 - length)
+      word.bulk_src = 6'(position);
+    end
+    return word;
+  endfunction
+
+  // Branch on a compare or on the count, to a target filled in later. Fields
+  // of one to three bits make both outcomes common.
+  function automatic word_bits_t random_branch(word_bits_t base, logic [31:0] key);
+    logic [31:0] rng;
+    word_bits_t word;
+    int kind, value;
+    rng  = key;
+    word = base;
+    `TB_DRAW(kind, 0, 2)
+    if (kind == 0 || base.op == 3'd2) begin
+      `TB_DRAW(value, 1, 3)
+      word.count_branch = 1'b1;
+      word.count_width = 5'(value);
+      `TB_DRAW(value, 0, 509)
+      word.count_bit = 9'(value);
+      `TB_DRAW(value, 0, 63)
+      word.count_max = 6'(value);
+    end else begin
+      word.op = 3'd5;
+      `TB_DRAW(value, 0, 2)
+      word.src = 2'(value);
+      `TB_DRAW(value, 0, 1)
+      word.cond_ne = 1'(value);
+      `TB_DRAW(value, 1, 3)
+      word.width_m1 = 6'(value - 1);
+      `TB_DRAW(value, 0, 509)
+      word.src_bit = 9'(value);
+      `TB_DRAW(value, 0, 7)
+      word.imm = 16'(value);
+    end
+    return word;
+  endfunction
+
+  // Start word of a random type, with the length of that type
+  function automatic word_bits_t random_start(int unsigned seed, int half, logic [31:0] key);
+    logic [31:0] rng;
+    word_bits_t word;
+    int slot_type, slot_len, value;
+    rng  = key;
+    word = '0;
+    `TB_DRAW(slot_type, 1, 13)
+    slot_len = random_length(seed, half, slot_type);
+    word.slot_start = 1'b1;
+    word.head = 16'(slot_type);
+    word.len_base = 6'(slot_len);
+    `TB_DRAW(value, 0, 3)
+    if (value == 0) begin
+      value = (8 * slot_len - 4 > 22) ? 22 : 8 * slot_len - 4;
+      `TB_DRAW(value, 0, value)
+      word.head_ctrl_width = 5'(value);
+    end
+    word = random_bulk(word, slot_len, rng ^ 32'h5bd1e995);
+    return random_op(word, slot_len, rng ^ 32'h1b873593);
+  endfunction
+
+  // Programs of two to eight words: up to two accumulator words, the start
+  // word, up to three words into the slot, and at most one branch. A branch
+  // taken before the slot opens goes to a second start word, and one taken
+  // after it to more words into the same slot.
+  function automatic image_bits_t random_image(int unsigned seed);
+    image_bits_t image;
+    logic [31:0] rng;
+    int pc, base, pre, post, branch_at, tail, slot_len, tail_len, value, first, at;
+    logic [7:0][1:0][7:0] program_pc;
+    word_bits_t word;
+    for (int pc_index = 0; pc_index < 256; pc_index++) begin
+      word = '0;
+      word.end_prog = 1'b1;
+      image.words[pc_index] = word;
+    end
+    rng = rng_seed(seed, 0);
+    for (int half = 0; half < 2; half++) begin
+      base = 128 * half;
+      pc = base;
+      for (int chan = 0; chan < URA_NUM_CHAN; chan++) begin
+        for (int variant = 0; variant < 2; variant++) begin
+          program_pc[chan][variant] = 8'(pc);
+          `TB_DRAW(pre, 0, 2)
+          `TB_DRAW(post, 0, 3)
+          `TB_DRAW(branch_at, 0, pre + post + 2)
+          branch_at = branch_at - 1;
+
+          // Accumulator words
+          for (int step = 0; step < pre; step++) begin
+            word = random_op('0, 0, rng_seed(seed, 1024 + 4 * pc));
+            if (step == branch_at) word = random_branch(word, rng_seed(seed, 1025 + 4 * pc));
+            image.words[pc] = word;
+            pc++;
+          end
+
+          // Start word and the words into its slot
+          word = random_start(seed, half, rng_seed(seed, 1026 + 4 * pc));
+          slot_len = int'(word.len_base);
+          if (branch_at == pre) word = random_branch(word, rng_seed(seed, 1025 + 4 * pc));
+          word.end_prog = (post == 0);
+          image.words[pc] = word;
+          pc++;
+          for (int step = 0; step < post; step++) begin
+            word = random_op('0, slot_len, rng_seed(seed, 1024 + 4 * pc));
+            word = random_bulk(word, slot_len, rng_seed(seed, 1027 + 4 * pc));
+            if (branch_at == pre + 1 + step) word = random_branch(word, rng_seed(seed, 1025 + 4 * pc));
+            word.end_prog = (step == post - 1);
+            image.words[pc] = word;
+            pc++;
+          end
+
+          // Branch target
+          if (branch_at >= 0) begin
+            first = pc;
+            `TB_DRAW(tail, 1, 2)
+            tail_len = slot_len;
+            if (branch_at <= pre) begin
+              word = random_start(seed, half, rng_seed(seed, 1026 + 4 * pc));
+              tail_len = int'(word.len_base);
+              tail = tail - 1;
+              word.end_prog = (tail == 0);
+              image.words[pc] = word;
+              pc++;
+            end
+            for (int step = 0; step < tail; step++) begin
+              word = random_op('0, tail_len, rng_seed(seed, 1024 + 4 * pc));
+              word = random_bulk(word, tail_len, rng_seed(seed, 1027 + 4 * pc));
+              word.end_prog = (step == tail - 1);
+              image.words[pc] = word;
+              pc++;
+            end
+            at = int'(program_pc[chan][variant]) + branch_at;
+            word = image.words[at];
+            word.target = 8'(first);
+            image.words[at] = word;
+          end
+        end
+      end
+
+      // Entry of every channel and kind, the unused channel taking channel 0
+      for (int chan = 0; chan < 8; chan++) begin
+        for (int kind = 0; kind < 8; kind++) begin
+          `TB_DRAW(value, 0, 1)
+          image.entry[{1'(half == 0), 3'(chan), 3'(kind)}] =
+              program_pc[(chan < URA_NUM_CHAN) ? chan : 0][value];
+        end
+      end
+    end
+    return image;
+  endfunction
+
+  `undef TB_DRAW
+
   // Programs of one set. AXI and message words are the same in both halves.
   class ucode_rom;
     uword_t word[256];
+    int entry[128];
+    bit listed;
 
     function new(int set);
       foreach (word[i]) begin
         word[i] = blank_word();
         word[i].used = 0;
       end
-      for (int half = 0; half < 2; half++) build_axi(set, half * FEC_OFF_BASE);
+      listed = 1;
+      if (set == SET_SEQ) begin
+        for (int half = 0; half < 2; half++) build_seq(half * FEC_OFF_BASE);
+      end else begin
+        for (int half = 0; half < 2; half++) build_axi(set, half * FEC_OFF_BASE);
+      end
       build_stream_fec_on();
       build_stream_fec_off();
+    endfunction
+
+    // A random image is read word by word instead
+    function void load(image_bits_t image);
+      listed = 0;
+      foreach (word[i]) word[i] = unpack_word(image.words[i]);
+      foreach (entry[i]) entry[i] = int'(image.entry[i]);
+    endfunction
+
+    // Sequenced set: the default slots over several words, address slots
+    // with a check byte, and the W and message forms picked by a branch
+    function void build_seq(int base);
+      uword_t w;
+      for (int kind = 0; kind < 2; kind++) begin
+        int at;
+        at = base + 'h40 + 8 * kind;
+        w = with_field(with_bulk(start_word(16'(1 + kind), 16), 8, 0, 1), OP_EXTRACT, SRC_RECORD, 0,
+                       32, 0);
+        w.end_prog = 0;
+        word[at] = w;
+        w = with_field(blank_word(), OP_ADD, SRC_RECORD, 32, 32, 0);
+        word[at+1] = w;
+        word[at+2] = with_field(blank_word(), OP_INSERT, SRC_RECORD, 64, 37, 72);
+        w = with_field(blank_word(), OP_MASK, SRC_IMM, 0, 16, 0);
+        w.imm = 16'h00FF;
+        word[at+3] = w;
+        w = with_field(blank_word(), OP_INSERT, SRC_ACC, 0, 16, 112);
+        w.end_prog = 1;
+        word[at+4] = w;
+      end
+
+      // W: not taken when every strobe is set
+      w = with_bulk(start_word(16'(URA_SLOT_W_FULL), 18), 17, 0, 1);
+      w = with_field(w, OP_BRANCH, SRC_RECORD, 129, 16, 0);
+      w.cond_ne = 1;
+      w.target = base + 'h51;
+      word[base+'h50] = w;
+      w = with_bulk(start_word(16'(URA_SLOT_W_PART), 19), 16, 0, 3);
+      w.end_prog = 0;
+      word[base+'h51] = w;
+      w = with_field(blank_word(), OP_INSERT, SRC_RECORD, 128, 17, 4);
+      w.end_prog = 1;
+      word[base+'h52] = w;
+
+      // R header after the data
+      w = with_bulk(start_word(16'(URA_SLOT_R), 18), 16, 0, 2);
+      w.end_prog = 0;
+      word[base+'h54] = w;
+      w = with_field(blank_word(), OP_INSERT, SRC_RECORD, 128, 11, 4);
+      w.end_prog = 1;
+      word[base+'h55] = w;
+
+      // B through the accumulator
+      word[base+'h58] = with_field(blank_word(), OP_EXTRACT, SRC_RECORD, 0, 10, 0);
+      word[base+'h59] = with_field(start_word(16'(URA_SLOT_B), 2), OP_INSERT, SRC_ACC, 0, 10, 4);
+
+      // Message: not taken when data bits 63:32 are zero
+      w = with_bulk(start_word(16'(URA_SLOT_MSG), 5), 4, 0, 1);
+      w = with_field(w, OP_BRANCH, SRC_RECORD, 32, 32, 0);
+      w.cond_ne = 1;
+      w.target = base + 'h5D;
+      word[base+'h5C] = w;
+      w = with_field(with_bulk(start_word(16'(URA_SLOT_MSG), 9), 8, 0, 1), OP_INSERT, SRC_IMM, 0,
+                     3, 4);
+      w.imm = 16'd4;
+      word[base+'h5D] = w;
     endfunction
 
     function void build_axi(int set, int base);
@@ -248,11 +614,17 @@ package tb_fmtprs_pkg;
     endfunction
   endclass
 
-  ucode_rom rom[2];
+  ucode_rom rom[NUM_SETS];
 
-  function automatic void build_roms();
-    rom[SET_DEFAULT] = new(SET_DEFAULT);
-    rom[SET_DENSE] = new(SET_DENSE);
+  // Accumulator of each formatter, kept from one record to the next
+  logic [63:0] model_acc[NUM_SETS];
+
+  function automatic void build_roms(int unsigned image_seed);
+    for (int set = 0; set < NUM_SETS; set++) begin
+      rom[set] = new((set < SHIPPED_SETS) ? set : SET_DEFAULT);
+      if (set >= SHIPPED_SETS) rom[set].load(random_image(image_seed + set - SHIPPED_SETS));
+      model_acc[set] = '0;
+    end
   endfunction
 
   // Chunk kind from the control bits of lane 7
@@ -327,6 +699,17 @@ package tb_fmtprs_pkg;
     dense = (set == SET_DENSE);
     fec_off = (fec == URA_FEC_NONE);
     kind = record_kind(chan, rec);
+    if (!rom[set].listed) return rom[set].entry[{fec == URA_FEC_SSC3, 3'(chan), 3'(kind)}];
+    if (set == SET_SEQ && chan != URA_CHAN_STRM) begin
+      case (chan)
+        URA_CHAN_AR: return base + 'h40;
+        URA_CHAN_AW: return base + 'h48;
+        URA_CHAN_W: return base + 'h50;
+        URA_CHAN_R: return base + 'h54;
+        URA_CHAN_B: return base + 'h58;
+        default: return base + 'h5C;
+      endcase
+    end
     case (chan)
       URA_CHAN_AR: return base + ((dense && kind != KIND_UPPER) ? 'h40 : 'h00);
       URA_CHAN_AW: return base + ((dense && kind != KIND_UPPER) ? 'h48 : 'h01);
@@ -372,7 +755,9 @@ package tb_fmtprs_pkg;
   function automatic bit op_used(int set, cov_e op);
     case (op)
       COV_INSERT_RECORD, COV_BULK: return 1;
-      COV_INSERT_IMM: return set == SET_DENSE;
+      COV_INSERT_IMM: return set == SET_DENSE || set == SET_SEQ;
+      COV_EXTRACT, COV_INSERT_ACC, COV_MASK, COV_ADD, COV_BRANCH_TAKEN, COV_BRANCH_NOT_TAKEN:
+      return set == SET_SEQ;
       default: return 0;
     endcase
   endfunction
@@ -382,7 +767,9 @@ package tb_fmtprs_pkg;
   endfunction
 
   // Runs one record through a program and returns its slot, or a length of -1 on a model
-  // fault. A taken branch word counts among the words as well as its target.
+  // fault. A taken branch word counts among the words as well as its target. A taken
+  // branch annuls the word's slot header, bulk move and insert, but an accumulator op
+  // beside a count branch still runs, and the accumulator carries over to the next record.
   function automatic slot_image_t run_program(int set, ura_fec_e fec, ura_chan_e chan,
                                               ura_rec_image_t rec, bit count_ops, output int entry,
                                               output int words);
@@ -395,7 +782,7 @@ package tb_fmtprs_pkg;
     slot.bits = '0;
     slot.length = -1;
     slot.chan = chan;
-    acc = '0;
+    acc = model_acc[set];
     opened = 0;
     pc = entry_point(set, fec, chan, rec);
     entry = pc;
@@ -423,10 +810,28 @@ package tb_fmtprs_pkg;
         if (count_ops) op_seen[set][raw_count != 0 ? COV_COUNT_BRANCH_TAKEN : COV_COUNT_BRANCH_NOT_TAKEN]++;
         if (raw_count != 0) taken = 1;
       end
+
+      // Accumulator ops
+      case (w.op)
+        OP_EXTRACT: acc = operand;
+        OP_MASK: acc = acc & operand;
+        OP_ADD: acc = acc + operand;
+        default: ;
+      endcase
+      if (count_ops) begin
+        case (w.op)
+          OP_EXTRACT: op_seen[set][COV_EXTRACT]++;
+          OP_MASK: op_seen[set][COV_MASK]++;
+          OP_ADD: op_seen[set][COV_ADD]++;
+          default: ;
+        endcase
+      end
       if (taken) begin
         pc = w.target;
         continue;
       end
+
+      // Slot writes
       if (w.slot_start) begin
         slot.bits = '0;
         slot.bits[15:0] = w.head;
@@ -437,30 +842,18 @@ package tb_fmtprs_pkg;
       bulk = w.bulk_len + (w.bulk_add_count ? count : 0);
       if (count_ops && bulk > 0) op_seen[set][COV_BULK]++;
       for (int b = 0; b < bulk; b++) slot.bits[8*(w.bulk_dst+b)+:8] |= rec[8*(w.bulk_src+b)+:8];
-      case (w.op)
-        OP_EXTRACT: acc = operand;
-        OP_MASK: acc = acc & operand;
-        OP_ADD: acc = acc + operand;
-        OP_INSERT: begin
-          field_bits = URA_PAYLOAD_BITS'(operand) << w.dst_bit;
-          slot.bits |= field_bits;
-        end
-        default: ;
-      endcase
-      if (count_ops) begin
-        case (w.op)
-          OP_EXTRACT: op_seen[set][COV_EXTRACT]++;
-          OP_MASK: op_seen[set][COV_MASK]++;
-          OP_ADD: op_seen[set][COV_ADD]++;
-          OP_INSERT:
+      if (w.op == OP_INSERT) begin
+        field_bits = URA_PAYLOAD_BITS'(operand) << w.dst_bit;
+        slot.bits |= field_bits;
+        if (count_ops) begin
           op_seen[set][w.src == SRC_RECORD ? COV_INSERT_RECORD :
                        w.src == SRC_ACC ? COV_INSERT_ACC : COV_INSERT_IMM]++;
-          default: ;
-        endcase
+        end
       end
       if (w.end_prog) break;
       pc++;
     end
+    model_acc[set] = acc;
     if (!opened || steps == MAX_STEPS) begin
       slot.length = -1;
       return slot;
@@ -512,6 +905,13 @@ package tb_fmtprs_pkg;
                                                 ura_rec_image_t rec);
     bit dense;
     dense = (set == SET_DENSE);
+    if (set == SET_SEQ) begin
+      case (chan)
+        URA_CHAN_AR, URA_CHAN_AW: return encode_addr_seq(chan, URA_ADDR_REC_BITS'(rec));
+        URA_CHAN_MSG: return encode_msg_dense(URA_MSG_REC_BITS'(rec));
+        default: return encode_layout(SET_DEFAULT, fec, chan, rec);
+      endcase
+    end
     case (chan)
       URA_CHAN_AR, URA_CHAN_AW:
       return dense ? encode_addr_dense(chan, URA_ADDR_REC_BITS'(rec)) :
@@ -667,6 +1067,30 @@ package tb_fmtprs_pkg;
       table_bits[URA_SLOT_MSG] = table_field(table_entry(URA_CHAN_MSG, 5, 4, 3), 0, 8, 64);
       table_bits[SLOT_AR_SHORT] = table_field(table_field(table_entry(URA_CHAN_AR, 9, 0, 0), 0, 40, 32), 1, 4, 29);
       table_bits[SLOT_AW_SHORT] = table_field(table_field(table_entry(URA_CHAN_AW, 9, 0, 0), 0, 40, 32), 1, 4, 29);
+    end
+    if (set == SET_SEQ) begin
+      table_bits[URA_SLOT_AR].len_base = 6'd16;
+      table_bits[URA_SLOT_AW].len_base = 6'd16;
+      table_bits[URA_SLOT_MSG] = table_field(table_entry(URA_CHAN_MSG, 5, 4, 3), 0, 8, 64);
+    end
+    return table_bits;
+  endfunction
+
+  // Table of a random image: the slot lengths of the image, a channel for
+  // every type and random fields, some of them past the slot end
+  function automatic ura_prs_table_t random_table(int unsigned image_seed, ura_fec_e fec);
+    ura_prs_table_t table_bits;
+    int length, width;
+    table_bits = '0;
+    for (int slot_type = 1; slot_type <= 13; slot_type++) begin
+      length = random_length(image_seed, (fec == URA_FEC_SSC3) ? 0 : 1, slot_type);
+      table_bits[slot_type] = table_entry(ura_chan_e'((slot_type - 1) % URA_NUM_CHAN), length, 0, 0);
+      for (int field = 0; field < URA_REC_FIELDS; field++) begin
+        if ($urandom_range(0, 3) == 0) continue;
+        width = $urandom_range(1, 64);
+        table_bits[slot_type] = table_field(table_bits[slot_type], field,
+                                            $urandom_range(0, 8 * length - 1), width);
+      end
     end
     return table_bits;
   endfunction
