@@ -596,8 +596,10 @@ that cycle waits in the hold register.
      - 5
    * - W with all strobes, message with data bits 63:32 zero
      - 1 (branch not taken)
-   * - W with a strobe clear, message with data bits 63:32 set
-     - 3 (branch taken, bubble, target word) and 1 more word for W
+   * - message with data bits 63:32 set
+     - 3 (branch taken, bubble, target word)
+   * - W with a strobe clear
+     - 4 (branch taken, bubble, two target words)
    * - R, B
      - 2
    * - stream chunk
@@ -751,8 +753,9 @@ asserts that it never pulses.
 Verification
 ------------
 
-The unit testbench (``make unit UNIT=fmt``) runs one formatter of each set, the
-other held down, through the same sequence in both FEC modes. It drives random
+The unit testbench (``make unit UNIT=fmt``) runs one formatter of the default
+and one of the dense set, the other held down, through the same sequence in
+both FEC modes. It drives random
 records of every kind, including all four chunk kinds, with noise in the image
 bits above each record, with random gaps, take patterns (every cycle, every
 second or fourth cycle, random) and credit requests. It rebuilds the slot
@@ -772,6 +775,15 @@ in mid-traffic with a record in the first cycle after each. The execute stage
 is also run alone with 20,000 random legal words against a model of the word
 encoding, covering the count extraction, saturation, count branch, slot header
 with control bits, and inserts clipped at the slot end.
+
+The multi-word programs, the branches and the hold register are run by the
+formatter and parser testbench (``make unit UNIT=fmtprs``), which holds a
+formatter of each shipped set and three of random ROM images built at
+elaboration. Its random programs take one to eight words with accumulator
+words before the slot opens, writes after it, and compare or count branches at
+any word, and every slot is compared with the testbench's own microcode model.
+The verification notes describe it. The sequenced set also runs top-level
+traffic in its own build (``make test TEST=name FORMAT=seq``).
 
 The chunk stream case sends 40 packets' worth of chunk records back to back,
 each a first or full-control chunk (one in three a first chunk), 19 middle

@@ -311,8 +311,8 @@ that read must complete with SLVERR on every beat. After the surviving side
 has drained and reads DOWN with ``IRQ_STATUS.LINK_DOWN`` set, both sides are
 brought up again and traffic is checked as in the other tests.
 
-Dense format set
-----------------
+Dense and sequenced format sets
+-------------------------------
 
 ``tb_top`` has a ``FORMAT`` parameter that it passes to both adapters, and a
 second build with ``-GFORMAT=1`` runs the same tests with the dense set. The
@@ -323,15 +323,39 @@ dense layouts carry the same records and stream slots are the same in both
 sets. A dense short AR or AW slot (type 12 or 13) is sent only when address
 bits 63:32, qos and region are all zero, so random reads reach it rarely.
 
+A third build with ``-GFORMAT=2`` (``make test TEST=name FORMAT=seq``, folder
+``build/tb_seq``) runs the sequenced set. Its firmware writes the sequenced
+entries of the formatter notes, and the flit checker adds the check field to
+every expected AR and AW slot and gives messages their dense form. The tests
+in ``dv/tests/regress_seq.list`` run on this build only, seeds 1 and 2 of the
+read, write, stream, message, bit error and lane-degrade tests and seed 1 of
+``latency_all_kinds``. That test holds the default and dense sets to the
+latency targets and only prints the figures of the sequenced set, whose
+address programs take five words.
+
 Formatter and parser testbench
 ------------------------------
 
 ``make unit UNIT=fmtprs`` connects the formatter to the parser the way the
-link does, without the retry and lane units in between. Both format sets are
-built in (``FORMAT`` selects them at elaboration, and the formatter has no
-way to load another ROM image), and the one not under test is held down. The
-parser table is written over APB through the register file, whose link state
-input the testbench drives.
+link does, without the retry and lane units in between. It holds one formatter
+for each of the three shipped sets and one for each of three random ROM
+images, passed in through the ``IMAGE`` parameter. The formatters not under
+test are held down. The parser table is written over APB through the register
+file, whose link state input the testbench drives.
+
+The random images come from a constant function with its own xorshift
+generator, seeded by the testbench parameter ``IMAGE_SEED`` (1, 2 and 3 by
+default), so each is a parameter constant. In each FEC half every channel gets
+two programs of two to eight words: up to two accumulator words, a start word
+of a random type, up to three words writing into the slot, and at most one
+branch (a compare-branch or a count branch) at any of those words. A branch
+before or at the start word leads to a second start word, a branch after it to
+more words into the same slot. Ops, sources, widths, bulk moves and inserts
+are random within the slot, the type nibble is left alone, and every slot type
+has one random length per FEC mode. Every entry of a channel and kind points
+at one of its two programs. The testbench builds the same images again at run
+time, checks that they equal the parameters, and reads its model words from
+them.
 
 .. list-table::
    :header-rows: 1
@@ -342,16 +366,17 @@ input the testbench drives.
    * - microcode model
      - runs every record through the programs of the formatter notes, written
        out word by word in the testbench (the AXI and message words that the
-       notes give only as layouts are written to match them), with its own
-       interpreter of the word fields. The program is entered at the address
-       that the entry table of the notes gives for the record kind. Every slot
-       it makes is compared with an encoder of the layout tables before it is
+       notes give only as layouts are written to match them), or through the
+       words of a random image, with its own interpreter of the word fields
+       and its own accumulator, which it keeps from record to record. The
+       program is entered at the address that the entry table of the notes,
+       or of the image, gives for the record kind. Every slot a shipped set
+       makes is compared with an encoder of the layout tables before it is
        used
    * - entry check
      - the entry word that the formatter picks in t1 (``entry_fetch``) must
-       be at the model's entry point and end its program without a branch,
-       and the model must run exactly one word, because every program of
-       both sets is one word
+       be at the model's entry point, and for the default and dense sets the
+       model must run exactly one word
    * - flit model
      - takes the front flit at random or held rates, raises
        ``rty_fmt_credit_due`` at random and lowers it after a flit with a block,
@@ -368,10 +393,10 @@ input the testbench drives.
    * - table check
      - every write is read back and compared with ``csr_prs_table``
 
-Each of the four runs (default and dense set, FEC on and off) goes through
-these steps:
+Each of the six runs of a shipped set (default, dense and sequenced, FEC on
+and off) goes through these steps:
 
-1. The default or dense table is written. Writes while the link is in each
+1. The table of the set is written. Writes while the link is in each
    state other than DOWN, and ``PRS_CTRL`` writes with ``LEN_BASE`` 59 to 63,
    must get PSLVERR and change nothing. ``LEN_BASE`` 52 and 58 are taken in
    both FEC modes.
@@ -394,18 +419,25 @@ these steps:
    after it, ``bad_slot`` or ``bad_length`` must pulse once, and
    ``IRQ_STATUS.PROTOCOL_ERROR`` and ``PROTOCOL_ERRORS`` must show it.
 
-Each set and FEC mode must see every record kind that a channel can have:
+A random image gets a table with its slot lengths, a channel for each type
+and random fields, some reaching past the slot end, and 1,500 random records
+with random gaps, take rates, parser write rates and credit requests in each
+FEC mode. Every slot is compared byte by byte with the model, and every parser
+record with the parser model of the table.
+
+Each shipped set and FEC mode must see every record kind that a channel can have:
 short and upper AR, AW and message records, W records with all strobes and
 strobed ones, the four chunk kinds, and with FEC off the two tail kinds of
 52 to 55 bytes.
 
-The testbench prints how often each word operation ran. The programs of the
-two sets use only three of them, so the run fails if a set never runs an
-operation that its programs use, or runs one that none of them uses. The
-other operations are covered by the formatter unit testbench, which executes
-20,000 random legal words against its own model of the word encoding. There
-the op, its source and the branch condition are drawn at random with equal
-chances and every result is checked, but the operations are not counted.
+The testbench prints how often each word operation ran and how many words
+each record took. The run fails if a shipped set never runs an operation that
+its programs use, or runs one that none of them uses, and if the random images
+together never run one of the operations below. The formatter unit testbench
+also executes 20,000 random legal words against its own model of the word
+encoding, where the op, its source and the branch condition are drawn at
+random with equal chances and every result is checked, but the operations are
+not counted.
 
 .. list-table::
    :header-rows: 1
@@ -415,23 +447,23 @@ chances and every result is checked, but the operations are not counted.
      - run by the programs
      - covered in
    * - insert from the record
-     - both sets
+     - every set
      - ``fmtprs`` and ``fmt``
    * - insert of an immediate
-     - dense message of the upper kind
-     - ``fmtprs`` (dense set) and ``fmt``
+     - dense and sequenced long message
+     - ``fmtprs`` and ``fmt``
    * - bulk move
-     - both sets
+     - every set
      - ``fmtprs`` and ``fmt``
    * - extract, mask, add, insert from the accumulator
-     - none
-     - ``fmt`` random words
+     - sequenced address and B programs
+     - ``fmtprs`` (sequenced set, random images) and ``fmt``
    * - compare-branch taken and not taken
-     - none
-     - ``fmt`` random words
+     - sequenced W and message programs
+     - ``fmtprs`` (sequenced set, random images) and ``fmt``
    * - count branch taken and not taken
      - none
-     - ``fmt`` random words
+     - ``fmtprs`` (random images) and ``fmt``
    * - count saturation
      - stream chunk lengths
      - ``fmt`` random words
