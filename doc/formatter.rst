@@ -815,6 +815,19 @@ while a block is due.
    * - run
      - result
    * - unit testbench, seeds 1 to 3
+     - pass (seeds 1 and 2 run again after the ROM parameter was added)
+   * - formatter and parser testbench with the sequenced set and three random
+       images, seeds 1 and 2
+     - pass, 1,500 records of each random image in each FEC mode, one to
+       seven words a record
+   * - ``latency_all_kinds`` seed 1 on the sequenced build
+       (``make test TEST=latency_all_kinds FORMAT=seq``)
+     - to the PHY: AR and AW 9 cycles, partial W 8, message of the upper
+       kind 7, R and B 6, stream 5. PHY to valid 7 cycles, 8 for a second slot
+       of a flit
+   * - read, write, stream, message, ``ber_1e5`` and ``degrade_16_to_8``
+       top-level tests of ``dv/tests/regress_seq.list``, seeds 1 and 2, on the
+       sequenced build
      - pass
    * - chunk stream, take every cycle, no credit blocks, both sets and FEC
        modes

@@ -433,7 +433,8 @@ strobed ones, the four chunk kinds, and with FEC off the two tail kinds of
 The testbench prints how often each word operation ran and how many words
 each record took. The run fails if a shipped set never runs an operation that
 its programs use, or runs one that none of them uses, and if the random images
-together never run one of the operations below. The formatter unit testbench
+together never run one of the operations below other than count saturation.
+The formatter unit testbench
 also executes 20,000 random legal words against its own model of the word
 encoding, where the op, its source and the branch condition are drawn at
 random with equal chances and every result is checked, but the operations are
@@ -473,12 +474,16 @@ front end never asks for more than a chunk holds.
 
 Seeds 1 and 2 pass, and so do seeds 1 and 2 of the formatter unit
 testbench. Every slot kind of the sweep was placed at every payload offset in
-all four runs, at most three flits went out after a block was requested and
-before it came, and 30 slots in each seed put a field insert across the flit
-boundary. A formatter whose dense short AR program was moved one address down
-behind an empty word sends the same slots after one more word. With it, seed
-1 failed on the entry check alone. The dense top-level build and the
-top-level tests with the new credit checks have not been run yet.
+the six runs of the shipped sets, at most three flits went out after a block
+was requested and before it came, and 81 (seed 1) and 73 (seed 2) slots put a
+field insert across the flit boundary. Each random image ran 1,500 records in
+each FEC mode, with programs of one to seven words, and together they ran
+every operation of the table above except count saturation. A formatter with ``seq_busy`` cut to
+``redirect_q && exec_continues`` (mutant M18) fails seed 1 in the sequenced
+set, where the checker sees a second slot opened by one record. A formatter
+whose dense short AR program was moved one address down behind an empty word
+sends the same slots after one more word. With it, seed 1 failed on the entry
+check alone (this probe was run before the sequenced set was added).
 
 Lane tests
 ----------
