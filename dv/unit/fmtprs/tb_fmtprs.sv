@@ -94,6 +94,10 @@ module tb_fmtprs #(
   ura_fmt_evt_t fmt_csr_evt[NUM_SETS];
   fmt_pc_t fmt_entry_pc[NUM_SETS];
   logic [NUM_SETS-1:0] fmt_overrun;
+  logic [NUM_SETS-1:0] fmt_taken;
+  logic [NUM_SETS-1:0] fmt_held;
+  longint unsigned branches_taken[NUM_SETS];
+  longint unsigned held_under_branch[NUM_SETS];
   logic rty_fmt_take_t3;
   logic rty_fmt_credit_due;
 
@@ -122,6 +126,8 @@ module tb_fmtprs #(
 
     assign fmt_entry_pc[index] = u_fmt.entry_fetch.pc;
     assign fmt_overrun[index]  = fmt_csr_evt[index].rom_overrun;
+    assign fmt_taken[index]    = u_fmt.exec_taken;
+    assign fmt_held[index]     = u_fmt.exec_taken && u_fmt.accept;
 
     // The model runs the image built again at run time, which must equal the
     // one built at elaboration
@@ -457,6 +463,12 @@ module tb_fmtprs #(
                      received));
     end
     if (rst_n && fmt_overrun != '0) fail("rom_overrun pulsed");
+
+    // Taken branches, and records sent to the hold register by one
+    for (int index = 0; index < NUM_SETS; index++) begin
+      if (rst_n && fmt_taken[index]) branches_taken[index]++;
+      if (rst_n && fmt_held[index]) held_under_branch[index]++;
+    end
   end
 
   // APB firmware
@@ -997,6 +1009,10 @@ module tb_fmtprs #(
     credit_late = 0;
     credit_late_worst = 0;
     foreach (op_seen[s, k]) op_seen[s][k] = 0;
+    foreach (branches_taken[s]) begin
+      branches_taken[s] = 0;
+      held_under_branch[s] = 0;
+    end
     rst_n = 1'b1;
     #1000;
     rst_n = 1'b0;
@@ -1025,6 +1041,15 @@ module tb_fmtprs #(
         if (!op_used(s, cov_e'(k)) && op_seen[s][k] != 0) begin
           fail($sformatf("set %0d ran %s, which none of its programs uses", s, cov_name(k)));
         end
+      end
+    end
+
+    // Taken branches and the hold register behind them
+    for (int s = 0; s < NUM_SETS; s++) begin
+      $display("set %0d: %0d branches taken, %0d records accepted in the cycle of one", s,
+               branches_taken[s], held_under_branch[s]);
+      if ((s == SET_SEQ || s >= SHIPPED_SETS) && held_under_branch[s] == 0) begin
+        fail($sformatf("set %0d never accepted a record in the cycle of a taken branch", s));
       end
     end
 
