@@ -478,7 +478,10 @@ the six runs of the shipped sets, at most three flits went out after a block
 was requested and before it came, and 81 (seed 1) and 73 (seed 2) slots put a
 field insert across the flit boundary. Each random image ran 1,500 records in
 each FEC mode, with programs of one to seven words, and together they ran
-every operation of the table above except count saturation. A formatter with ``seq_busy`` cut to
+every operation of the table above except count saturation. The sequenced set
+took 1,295 branches in seed 1 and accepted 1,066 records in the cycle of a
+taken branch, which then waited in the hold register, and the random images
+318, 374 and 127. A formatter with ``seq_busy`` cut to
 ``redirect_q && exec_continues`` (mutant M18) fails seed 1 in the sequenced
 set, where the checker sees a second slot opened by one record. A formatter
 whose dense short AR program was moved one address down behind an empty word
