@@ -434,6 +434,9 @@ The testbench prints how often each word operation ran and how many words
 each record took. The run fails if a shipped set never runs an operation that
 its programs use, or runs one that none of them uses, and if the random images
 together never run one of the operations below other than count saturation.
+It also fails if the sequenced set or a random image never accepts a record
+in the cycle of a taken branch, which is the record that waits in the hold
+register.
 The formatter unit testbench
 also executes 20,000 random legal words against its own model of the word
 encoding, where the op, its source and the branch condition are drawn at
