@@ -825,6 +825,9 @@ while a block is due.
      - to the PHY: AR and AW 9 cycles, partial W 8, message of the upper
        kind 7, R and B 6, stream 5. PHY to valid 7 cycles, 8 for a second slot
        of a flit
+   * - ``latency_all_kinds`` seed 1 on the default and dense builds, after the
+       ROM parameter was added
+     - pass, worst 6 cycles to the PHY and 8 from the PHY to valid in both
    * - read, write, stream, message, ``ber_1e5`` and ``degrade_16_to_8``
        top-level tests of ``dv/tests/regress_seq.list``, seeds 1 and 2, on the
        sequenced build
