@@ -25,7 +25,7 @@ VL_BASE := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initi
 VL_SIM := $(VL_BASE) -CFLAGS "$(OPT_CFLAGS)"
 VL_UNIT := $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)"
 
-.PHONY: all lint elab test test-one regress units unit synth model mutants mutants-draw clean
+.PHONY: all lint elab test test-one regress units unit formal synth model mutants mutants-draw clean
 
 all: lint test elab
 
@@ -82,6 +82,10 @@ unit-build-%:
 
 unit: unit-build-$(UNIT)
 	$(BUILD)/unit/$(UNIT)/Vtb_$(UNIT) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Formal proofs: every dv/formal/*/*.sby, run in $(BUILD)/formal
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal
 
 # Synthesis and timing on IHP SG13G2, outside CI
 synth:
