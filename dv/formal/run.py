@@ -45,7 +45,7 @@ def stop(proc):
     proc.wait()
 
 
-def run_file(sby, build, timeout):
+def run_file(sby, build, timeout, jobs):
     """Runs one .sby file and returns (proof, status, mode, depth) for each of its tasks.
 
     sby runs in the folder of the .sby file, so its file paths are relative to that folder,
@@ -55,7 +55,7 @@ def run_file(sby, build, timeout):
     tasks = subprocess.run(["sby", "--dumpdefaults", sby], capture_output=True, text=True).stdout.split()
     proofs = [(f"{name}_{task}", task) for task in tasks] or [(name, None)]
     prefix = os.path.join(build, name)
-    command = ["sby", "-f", "--prefix", prefix, sby] if tasks else ["sby", "-f", "-d", prefix, sby]
+    command = ["sby", "-f", "-j", str(jobs), "--prefix", prefix, sby] if tasks else ["sby", "-f", "-d", prefix, sby]
     log = open(prefix + ".log", "w")
     proc = subprocess.Popen(command, cwd=os.path.dirname(sby), stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
     try:
@@ -80,6 +80,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one .sby file in seconds")
+    parser.add_argument("--jobs", type=int, default=2, help="tasks of one .sby file run at once")
     parser.add_argument("proofs", nargs="*", help="run only these proof folders")
     args = parser.parse_args()
 
@@ -99,7 +100,7 @@ def main():
     os.makedirs(build, exist_ok=True)
     failed = 0
     for sby in files:
-        for proof, status, mode, depth in run_file(sby, build, args.timeout):
+        for proof, status, mode, depth in run_file(sby, build, args.timeout, args.jobs):
             print(f"{proof:24} {status:8} {mode:6} depth {depth}", flush=True)
             failed += status != "PASS"
     print(f"{failed} of the proofs did not pass" if failed else "every proof passed")

@@ -7,11 +7,13 @@ module ura_prs_checker
     input logic rst_n,
     input logic lan_all_down,
     input logic rty_prs_valid_r4,
+    input ura_prs_flit_t rty_prs_flit_r4,
     input logic prs_rty_room_r4,
     input logic [URA_PRS_COUNT_BITS-1:0] fifo_count_r5,
     input logic [URA_PRS_POP_BITS-1:0] fifo_pop_r5,
     input ura_prs_flit_t head_flit_r5,
     input ura_prs_flit_t next_flit_r5,
+    input logic fifo_head_credit_r5,
     input logic frame_r5,
     input logic slot_nop_r5,
     input logic take_r5,
@@ -82,6 +84,108 @@ module ura_prs_checker
   ))
   else $error("payload FIFO head after one pop is not the old next flit");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lan_all_down ##1 fifo_count_r5 != '0 |-> head_flit_r5.credit == $past(
+      fifo_head_credit_r5
+  ))
+  else $error("head credit flag taken ahead does not match the head");
+
+  // Two tagged payloads, picked at random writes. Each shows as the head or
+  // the next flit by its count of entries ahead and leaves with the pop that
+  // reaches it, the first before the second.
+  logic [URA_PRS_COUNT_BITS-1:0] fifo_pops;
+  logic pick_first_q;
+  logic pick_second_q;
+  logic first_in_q;
+  logic first_out_q;
+  logic second_in_q;
+  logic [URA_PRS_COUNT_BITS-1:0] first_ahead_q;
+  logic [URA_PRS_COUNT_BITS-1:0] second_ahead_q;
+  ura_prs_flit_t first_flit_q;
+  ura_prs_flit_t second_flit_q;
+  logic first_tag;
+  logic second_tag;
+  logic first_pop;
+  logic second_pop;
+
+  assign fifo_pops = URA_PRS_COUNT_BITS'(fifo_pop_r5);
+  assign first_tag = fifo_push && !lan_all_down && pick_first_q && !first_in_q && !first_out_q;
+  assign second_tag = fifo_push && !lan_all_down && pick_second_q && (first_in_q || first_out_q)
+      && !second_in_q;
+  assign first_pop = first_in_q && (first_ahead_q < fifo_pops);
+  assign second_pop = second_in_q && (second_ahead_q < fifo_pops);
+
+  always_ff @(posedge clk) begin
+    pick_first_q  <= ($urandom_range(3) == 0);
+    pick_second_q <= ($urandom_range(3) == 0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_in_q <= 1'b0;
+      first_out_q <= 1'b0;
+      second_in_q <= 1'b0;
+      first_ahead_q <= '0;
+      second_ahead_q <= '0;
+    end else if (lan_all_down || second_pop) begin
+      first_in_q <= 1'b0;
+      first_out_q <= 1'b0;
+      second_in_q <= 1'b0;
+    end else begin
+      if (first_tag) begin
+        first_in_q <= 1'b1;
+        first_ahead_q <= fifo_count_r5 - fifo_pops;
+      end else if (first_pop) begin
+        first_in_q  <= 1'b0;
+        first_out_q <= 1'b1;
+      end else if (first_in_q) begin
+        first_ahead_q <= first_ahead_q - fifo_pops;
+      end
+      if (second_tag) begin
+        second_in_q <= 1'b1;
+        second_ahead_q <= fifo_count_r5 - fifo_pops;
+      end else if (second_in_q) begin
+        second_ahead_q <= second_ahead_q - fifo_pops;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_tag) begin
+      first_flit_q <= rty_prs_flit_r4;
+    end
+    if (second_tag) begin
+      second_flit_q <= rty_prs_flit_r4;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_in_q && first_ahead_q == '0 |-> head_flit_r5 == first_flit_q)
+  else $error("tagged payload is not the head when its turn comes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_in_q && first_ahead_q == URA_PRS_COUNT_BITS'(1) |-> next_flit_r5 == first_flit_q)
+  else $error("tagged payload is not the next flit when one entry is ahead");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_in_q && second_ahead_q == '0 |-> head_flit_r5 == second_flit_q)
+  else $error("second tagged payload is not the head when its turn comes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_in_q && second_ahead_q == URA_PRS_COUNT_BITS'(1) |-> next_flit_r5 == second_flit_q)
+  else $error("second tagged payload is not the next flit when one entry is ahead");
+
+  assert property (@(posedge clk) disable iff (!rst_n) second_pop |-> first_out_q || first_pop)
+  else $error("payload FIFO reordered two payloads");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_in_q |-> fifo_count_r5 > first_ahead_q)
+  else $error("tagged payload lost from the FIFO");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_in_q |-> fifo_count_r5 > second_ahead_q)
+  else $error("second tagged payload lost from the FIFO");
+
   // One slot per cycle
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {frame_r5 && slot_nop_r5, take_r5, bad_slot_r5, bad_length_r5}
@@ -143,6 +247,12 @@ module ura_prs_checker
   assert property (fec_copy_p)
   else $error("FEC mode copies disagree");
 
+  // Inside a flit the head is present and a slot starts at the slot
+  // position, so a NOP is met there only at a flit start
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !frame_start_r5 |-> fifo_count_r5 != '0 && !slot_nop_r5)
+  else $error("NOP at the slot position inside a flit");
+
   // State and halt
   property state_on_slot_p;
     @(posedge clk) disable iff (!rst_n) !lan_all_down && (frame_state_r5 != $past(
@@ -176,11 +286,13 @@ bind ura_prs ura_prs_checker u_ura_prs_checker (
     .rst_n(rst_n),
     .lan_all_down(lan_all_down),
     .rty_prs_valid_r4(rty_prs_valid_r4),
+    .rty_prs_flit_r4(rty_prs_flit_r4),
     .prs_rty_room_r4(prs_rty_room_r4),
     .fifo_count_r5(fifo_count_r5),
     .fifo_pop_r5(fifo_pop_r5),
     .head_flit_r5(head_flit_r5),
     .next_flit_r5(next_flit_r5),
+    .fifo_head_credit_r5(fifo_head_credit_r5),
     .frame_r5(frame_r5),
     .slot_nop_r5(slot_nop_r5),
     .take_r5(take_r5),

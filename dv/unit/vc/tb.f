@@ -1,4 +1,5 @@
 -f rtl/common/common.f
 -f rtl/vc/vc.f
+dv/sva/ura_fifo_checker.sv
 dv/sva/ura_vc_checker.sv
 dv/unit/vc/tb_vc.sv
