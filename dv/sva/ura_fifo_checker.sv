@@ -21,7 +21,7 @@ module ura_fifo_checker #(
   logic pop;
 
   assign push = in_valid && in_ready;
-  assign pop = out_valid && out_ready;
+  assign pop  = out_valid && out_ready;
 
   // Occupancy
   a_fifo_no_overflow :
@@ -34,8 +34,13 @@ module ura_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0));
 
   a_fifo_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !clear |=> count == $past(count) + COUNT_BITS'($past(push)) - COUNT_BITS'($past(pop)));
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> count == $past(
+      count
+  ) + COUNT_BITS'($past(
+      push
+  )) - COUNT_BITS'($past(
+      pop
+  )));
 
   a_fifo_clear :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> count == '0);
@@ -75,7 +80,7 @@ module ura_fifo_checker #(
       first_ahead_q <= '0;
       second_ahead_q <= '0;
     end else if (clear || second_pop) begin
-      first_in_q <= 1'b0;
+      first_in_q  <= 1'b0;
       first_out_q <= 1'b0;
       second_in_q <= 1'b0;
     end else begin
@@ -126,6 +131,4 @@ endmodule
 bind ura_fifo ura_fifo_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
-) u_fifo_checker (
-    .*
-);
+) u_fifo_checker (.*);

@@ -52,10 +52,14 @@ module ura_ports_checker
     input logic msg_out_valid,
     input logic msg_out_ready,
     input logic [URA_MSG_BITS-1:0] msg_out_data,
+    input logic [URA_APB_ADDR_BITS-1:0] apb_paddr,
     input logic apb_psel,
     input logic apb_penable,
+    input logic apb_pwrite,
     input logic apb_pready,
     input logic apb_pslverr,
+    input ura_prs_table_t csr_prs_table,
+    input ura_lan_status_t lan_csr_status,
     input logic prt_vc_ar_valid_t1,
     input ura_addr_rec_t prt_vc_ar_rec_t1,
     input logic vc_prt_ar_ready_t1,
@@ -305,6 +309,23 @@ module ura_ports_checker
   a_apb_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
     apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  // Parser table writes only while the link is DOWN
+  logic table_hit;
+
+  assign table_hit = (apb_paddr >= ura_ports_pkg::URA_REG_PRS_BASE)
+      && (apb_paddr[2+:ura_ports_pkg::URA_PRS_WORD_BITS] <= ura_ports_pkg::URA_PRS_WORD_BITS'(URA_REC_FIELDS));
+
+  a_table_static_when_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lan_csr_status.state != URA_LINK_DOWN |=> $stable(
+      csr_prs_table
+  ));
+
+  a_table_write_refused_when_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && apb_pready && apb_pwrite && table_hit
+        && lan_csr_status.state != URA_LINK_DOWN |-> apb_pslverr);
 
   // Messages
   a_msg_out_stable :

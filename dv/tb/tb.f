@@ -9,6 +9,7 @@ dv/tb/ura_tb_msg.sv
 dv/tb/ura_tb_fw.sv
 dv/tb/ura_tb_phy_mon.sv
 dv/tb/tb_top.sv
+dv/sva/ura_fifo_checker.sv
 dv/sva/ura_fmt_checker.sv
 dv/sva/ura_itg_checker.sv
 dv/sva/ura_lan_checker.sv
@@ -17,5 +18,6 @@ dv/sva/ura_prs_checker.sv
 dv/sva/ura_rty_checker.sv
 dv/sva/ura_strm_checker.sv
 dv/sva/ura_vc_checker.sv
+dv/sva/ura_strm_ring_checker.sv
 dv/tb/zlib_dpi.c
 -LDFLAGS -lz

@@ -8,18 +8,20 @@ module ura_prt_strm_ring
 #(
     parameter int unsigned WRITE_BYTES = STRM_SEG_BYTES,
     parameter int unsigned READ_BYTES = STRM_BEAT_BYTES,
+    parameter int unsigned BUF_BYTES = STRM_BUF_BYTES,
+    localparam int unsigned PTR_BITS = $clog2(BUF_BYTES),
     localparam int unsigned COUNT_BITS = $clog2(WRITE_BYTES + 1)
 ) (
     input logic clk,
     input logic write_en,
-    input logic [STRM_PTR_BITS-1:0] write_ptr,
+    input logic [PTR_BITS-1:0] write_ptr,
     input logic [WRITE_BYTES*8-1:0] write_data,
     input logic [COUNT_BITS-1:0] write_count,
-    input logic [STRM_PTR_BITS-1:0] read_ptr,
+    input logic [PTR_BITS-1:0] read_ptr,
     output logic [READ_BYTES-1:0][7:0] read_data
 );
 
-  localparam int unsigned BUF = STRM_BUF_BYTES;
+  localparam int unsigned BUF = BUF_BYTES;
 
   logic [7:0] ring_q[BUF];
   logic [7:0] write_byte[BUF];
@@ -34,8 +36,8 @@ module ura_prt_strm_ring
       mask[k] = (k < 32'(write_count));
     end
     for (int j = 0; j < BUF; j++) begin
-      write_byte[j]   = wide[STRM_PTR_BITS'(j)-write_ptr];
-      write_enable[j] = write_en && mask[STRM_PTR_BITS'(j)-write_ptr];
+      write_byte[j]   = wide[PTR_BITS'(j)-write_ptr];
+      write_enable[j] = write_en && mask[PTR_BITS'(j)-write_ptr];
     end
   end
 
@@ -50,7 +52,7 @@ module ura_prt_strm_ring
   // Read from the read pointer
   always_comb begin
     for (int k = 0; k < READ_BYTES; k++) begin
-      read_data[k] = ring_q[read_ptr+STRM_PTR_BITS'(k)];
+      read_data[k] = ring_q[read_ptr+PTR_BITS'(k)];
     end
   end
 

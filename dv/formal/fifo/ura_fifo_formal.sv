@@ -86,9 +86,9 @@ module ura_fifo_formal #(
       first_ahead_q <= '0;
       second_ahead_q <= '0;
     end else if (clear) begin
-      first_in_q <= 1'b0;
-      first_out_q <= 1'b0;
-      second_in_q <= 1'b0;
+      first_in_q   <= 1'b0;
+      first_out_q  <= 1'b0;
+      second_in_q  <= 1'b0;
       second_out_q <= 1'b0;
     end else begin
       if (first_tag) begin
@@ -140,13 +140,13 @@ module ura_fifo_formal #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_prev_q <= '0;
-      push_prev_q <= 1'b0;
-      pop_prev_q <= 1'b0;
+      push_prev_q  <= 1'b0;
+      pop_prev_q   <= 1'b0;
       clear_prev_q <= 1'b1;
     end else begin
       count_prev_q <= count;
-      push_prev_q <= push;
-      pop_prev_q <= pop;
+      push_prev_q  <= push;
+      pop_prev_q   <= pop;
       clear_prev_q <= clear;
     end
   end
@@ -154,7 +154,8 @@ module ura_fifo_formal #(
   always_comb assert (count <= COUNT_BITS'(DEPTH));
   always_comb assert (in_ready == (count != COUNT_BITS'(DEPTH)));
   always_comb assert (out_valid == (count != '0));
-  always_comb assert (clear_prev_q ? (count == '0)
+  always_comb
+    assert (clear_prev_q ? (count == '0)
       : (count == count_prev_q + COUNT_BITS'(push_prev_q) - COUNT_BITS'(pop_prev_q)));
 
   // Storage behind the tags, for the induction
@@ -162,7 +163,8 @@ module ura_fifo_formal #(
     return PTR_BITS'((32'(dut.rd_ptr_q) + 32'(ahead)) % DEPTH);
   endfunction
 
-  always_comb assert ((32'(dut.rd_ptr_q) < DEPTH) && (32'(dut.wr_ptr_q) < DEPTH)
+  always_comb
+    assert ((32'(dut.rd_ptr_q) < DEPTH) && (32'(dut.wr_ptr_q) < DEPTH)
       && (32'(dut.wr_ptr_q) == (32'(dut.rd_ptr_q) + 32'(count)) % DEPTH));
   always_comb assert (!first_in_q || (dut.mem_q[slot(first_ahead_q)] == first_data_q));
   always_comb assert (!second_in_q || (dut.mem_q[slot(second_ahead_q)] == second_data_q));

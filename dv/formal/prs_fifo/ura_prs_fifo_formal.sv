@@ -88,9 +88,9 @@ module ura_prs_fifo_formal
       first_ahead_q <= '0;
       second_ahead_q <= '0;
     end else if (clear) begin
-      first_in_q <= 1'b0;
-      first_out_q <= 1'b0;
-      second_in_q <= 1'b0;
+      first_in_q   <= 1'b0;
+      first_out_q  <= 1'b0;
+      second_in_q  <= 1'b0;
       second_out_q <= 1'b0;
     end else begin
       if (first_tag) begin
