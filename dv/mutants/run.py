@@ -11,6 +11,8 @@ import shutil
 import subprocess
 import sys
 
+from apply import mutate
+
 TABLE = "dv/mutants/mutants.tsv"
 CI_UNITS = "dv/mutants/ci_units.txt"
 WAIVED = "dv/mutants/waived.txt"
@@ -44,13 +46,8 @@ def run_one(row, root):
             shutil.copy(item, copy)
     target = os.path.join(copy, path)
     lines = open(target).read().split("\n")
-    # Edits above a mutant's line move it, so the nearest line with the old text is taken
-    matches = [i for i, text in enumerate(lines) if text.strip() == old]
-    if not matches:
+    if not mutate(lines, line, old, new):
         return ident, "line gone", test
-    index = min(matches, key=lambda i: abs(i - (int(line) - 1)))
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + new
     open(target, "w").write("\n".join(lines))
     if test == "-":
         return ident, "no test", test
@@ -80,10 +77,16 @@ def main():
     units = set(open(CI_UNITS).read().split()) if os.path.exists(CI_UNITS) else set()
     waived = set(l.split()[0] for l in open(WAIVED) if l.strip() and not l.startswith("#")) \
         if os.path.exists(WAIVED) else set()
-    equivalent = set(l.split()[0] for l in open(EQUIVALENT) if l.strip() and not l.startswith("#")) \
-        if os.path.exists(EQUIVALENT) else set()
+    equivalent = {}
+    if os.path.exists(EQUIVALENT):
+        for text in open(EQUIVALENT):
+            if text.strip() and not text.startswith("#"):
+                ident = text.split()[0]
+                proof = next((w.rstrip(":,;") for w in text.split() if w.startswith("dv/formal/")), None)
+                equivalent[ident] = f"{'equivalent (formal)':22} make formal, {proof}" if proof \
+                    else f"{'equivalent (eqy)':22} dv/mutants/eqy.py {ident}"
     for ident in sorted(equivalent):
-        print(f"{ident:5} {'equivalent (eqy)':22} dv/mutants/eqy.py {ident}")
+        print(f"{ident:5} {equivalent[ident]}")
     chosen = [r for r in rows if (args.all or r[1] in units) and r[0] not in equivalent]
     if args.ids:
         chosen = [r for r in chosen if r[0] in args.ids.split(",")]
@@ -97,7 +100,7 @@ def main():
     bad = [i for i, s in results if s != "killed" and i not in waived]
     killed = sum(1 for _, s in results if s == "killed") + len(equivalent)
     print(f"{killed} passed, {len(bad)} failed")
-    sys.exit(1 if bad or not results else 0)
+    sys.exit(1 if bad or not (results or equivalent) else 0)
 
 
 if __name__ == "__main__":
