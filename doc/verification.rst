@@ -590,7 +590,7 @@ Assertions
 Every unit has a checker module in ``dv/sva`` that ends with a ``bind``
 statement, so the checker is placed inside every instance of the unit it
 checks. The unit testbenches list their own checkers in their ``tb.f``, and
-the top-level file list ``dv/tb/tb.f`` lists all eight, so every top-level
+the top-level file list ``dv/tb/tb.f`` lists all ten, so every top-level
 test runs with every checker in both adapters (for example
 ``tb_top.dut_a.u_rty.u_rty_checker.a_replay_port``).
 
@@ -612,8 +612,10 @@ to the simulator arguments.
        at most 32 reads and 32 writes outstanding on each side, AR and AW
        taken while a slot is free, no W beat before its AW, the port records
        to the scheduler held until taken, no ready towards the scheduler
-       while the link is down, APB without wait states, messages held until
-       taken, and every port quiet in reset and in the first cycle after it
+       while the link is down, APB without wait states, the parser table
+       unchanged and its writes refused while the link is not DOWN, messages
+       held until taken, and every port quiet in reset and in the first
+       cycle after it
    * - ``ura_strm_checker``
      - ``ura_prt_strm_in``, ``ura_prt_strm_out``
      - AXI4-Stream beats and stream records held until taken, chunk sizes
@@ -654,8 +656,19 @@ to the simulator arguments.
    * - ``ura_prs_checker``
      - ``ura_prs``
      - the payload FIFO (no write while full, count, head order, clear at
-       DOWN), one framing outcome per slot, padding that ends the flit, and
+       DOWN, two tagged payloads leaving in order with their data, the head
+       credit flag taken ahead), one framing outcome per slot, padding that
+       ends the flit, a NOP at the slot position only at a flit start, and
        a halt after a protocol error
+   * - ``ura_fifo_checker``
+     - ``ura_fifo``
+     - occupancy within the depth, ready and valid from the count, the count
+       following pushes, pops and clear, and two tagged entries leaving in
+       order with their data
+   * - ``ura_strm_ring_checker``
+     - ``ura_prt_strm_ring``
+     - every byte read back equal to the byte last written at its ring
+       position, so no write lands outside its own bytes
 
 Every assertion of the unit testbenches also runs at the top level, and none
 is left out. One rule needed care there. The scheduler gates its receive
@@ -672,6 +685,143 @@ in both). Turning off only the property evaluation with
 ``+verilator+noassert`` saves about a tenth of the CPU time, so most of the
 cost is in the counters and queues the checkers keep beside their properties,
 which run either way.
+
+Formal proofs
+-------------
+
+A few rules are proved with SymbiYosys rather than sampled by tests. Each
+proof has its own folder ``dv/formal/<name>`` with a small harness and a
+``<name>.sby`` file whose paths are relative to that folder. ``make formal``
+runs ``dv/formal/run.py``, which starts ``sby`` on every
+``dv/formal/*/*.sby`` from the folder of the file and puts the work folders
+in ``build/formal``. It prints one line per proof, or per task of a file with
+tasks, with the name, the status, the mode and the depth, and it fails unless
+every status is PASS. A missing ``sby`` or ``yosys``, an ``sby`` error, a
+time-out (one hour per file) and an UNKNOWN status all count as failures.
+CI runs ``make formal`` after the tests.
+
+Yosys reads the harnesses with ``read_slang``, which takes immediate
+assertions and a clocked ``assert property`` of one expression only. The
+harnesses therefore use immediate assertions, on registers they keep
+themselves where a rule looks back a cycle. Every harness holds reset in the
+first cycle and keeps it out of reset afterwards. In prove mode the solver
+checks the base case from reset and then a k-induction step from any state
+that meets every assertion, so each harness also asserts the invariants on
+internal state that the step needs, and these are proved along with the rest.
+The same rules are written as concurrent assertions in the bound checkers
+(see Assertions), where they run in the unit and top-level testbenches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 30 28
+
+   * - proof
+     - module
+     - sizes
+     - method
+   * - ``fifo``
+     - ``ura_fifo``
+     - depths 2, 5 and 8, 8-bit data
+     - induction, depth 2
+   * - ``prs_fifo``
+     - ``ura_prs_fifo``
+     - as built (eight 465-bit entries)
+     - induction, depth 1
+   * - ``strm_ring``
+     - ``ura_prt_strm_ring``
+     - a 16-byte ring (see below)
+     - induction, depth 1
+   * - ``prs_table``
+     - ``ura_prt_regs``
+     - as built
+     - induction, depth 1
+   * - ``prs_m25_invariant``
+     - ``ura_prs``
+     - as built
+     - induction, depth 1
+   * - ``prs_m25_miter``
+     - ``ura_prs`` and its M25 copy
+     - as built
+     - bounded, depth 4 from reset
+
+FIFOs
+~~~~~
+
+The FIFO proofs use two tagged entries. The solver may tag any push, and
+then any later push, and the harness counts the entries ahead of each tag.
+The tagged entry must leave at the pop that brings its count to zero, with
+the data it was pushed with, and the second must not leave before the first.
+Because the solver picks both the pushes and the data, a FIFO that loses,
+duplicates, reorders or corrupts an entry fails one of these checks. The
+harness also asserts that a tagged entry is still counted in the
+occupancy, that the count stays within the depth, that ready, valid and room
+follow the count, and that the count follows pushes, pops and clear. For the
+induction the harness asserts that the storage at the tag's place holds the
+tag's data and that the pointers agree with the count.
+
+The parser payload FIFO pops up to two entries a cycle, so a tag with one
+entry ahead must show as the next flit, and the head credit flag formed ahead
+(``head_credit_next``) must equal the credit flag of the following head. The
+pop count is assumed to follow the framer's rule (at most two, and never more
+than the count). That rule is not proved here. It is checked in simulation by
+``ura_prs_checker``.
+
+The stream byte ring keeps no pointers, so its harness plays the user. It
+writes up to ``WRITE_BYTES`` bytes at a write pointer and reads up to
+``READ_BYTES`` bytes from a read pointer, and it never writes over a byte that
+has not been read. The tags are single bytes. The ring is built with 128
+bytes, written 72 and read 57 bytes at a time in the chunker and written 57
+and read 64 in the output path. The proof runs on a 16-byte ring of the same shape, set by the ``BUF_BYTES``
+parameter, written 9 and read 7 bytes at a time (``chunk16``) or written 7
+and read 8 (``out16``). At 64 bytes the induction step was stopped
+undecided after 16 minutes, and at the built size a bounded run was stopped
+in its third cycle after 8 minutes, so neither is part of ``make formal``. Whether the chunker and the
+output path keep the user rule is not proved. ``ura_strm_ring_checker``
+checks in simulation that every byte read back is the byte last written at
+its ring position.
+
+The common FIFO runs with 8-bit data. It never looks at its data, so the
+width does not change the control that the proof covers. Liveness is left
+out of all three proofs: a held entry leaves only when its consumer pops it.
+
+Parser table
+~~~~~~~~~~~~
+
+The rule that no table write takes effect while the link is not DOWN lives
+in the register file (``ura_prt_regs``), because ``ura_prt_table`` has no
+link state. With every register file input free, the proof shows that a
+cycle whose ``LINK_STATUS.STATE`` is not DOWN leaves ``csr_prs_table``
+unchanged in the next cycle, that a table write in such a cycle gets
+PSLVERR, and that no entry ever holds a ``LEN_BASE`` over 58. It does not
+cover the link state itself, nor the parser's local copy of the framing
+fields, which follows the table one cycle later.
+
+Mutant M25
+~~~~~~~~~~
+
+Mutant M25 drops the start flag update when the framer meets a NOP slot at
+the slot position (``frame_update_r5 = 1'b0`` in the NOP branch of
+``ura_prs``). The proof in ``dv/formal/prs_m25`` shows that it is
+equivalent to the design. The ``invariant`` task proves by induction on the
+original parser that a NOP is met at the slot position only while
+``frame_start_r5`` is already set. Inside a flit the head payload is present
+and a slot starts at the slot position, because the framer looks past every
+slot it takes for padding and pops the payload when padding follows. So the
+mutated assignment would write the value the flag already holds, and the
+mutated parser has the same state and outputs as the original in every cycle.
+The ``miter`` task runs both parsers side by side from reset with shared
+inputs and checks equal state and outputs for four cycles, which takes
+about 8 minutes. An induction on the miter itself was stopped undecided
+after 14 minutes with bitwuzla and 7 minutes with yices, because the solver
+has to match the two copies of the window and field logic bit by bit. The
+miter is therefore bounded, and the equivalence rests on the invariant.
+
+Both tasks assume what the lanes unit guarantees: reset in the first cycle
+with the link DOWN, and a FEC mode that changes only in the cycle after a
+cycle of ``lan_all_down``. The table, the payloads and ``lan_all_down`` are
+free. The mutated copy is made at run time by ``dv/mutants/apply.py`` from
+the row of ``dv/mutants/mutants.tsv``, so the proof follows the source as it
+changes. The same invariant is asserted in ``ura_prs_checker``.
 
 Test plan
 ---------
