@@ -744,6 +744,11 @@ The same rules are written as concurrent assertions in the bound checkers
      - as built
      - bounded, depth 4 from reset
 
+``make formal`` on the working tree passed all nine proofs (the three FIFO
+depths and the two ring shapes count as one each) in 24 minutes on a shared,
+heavily loaded machine. The miter took 6.7 minutes and ``prs_table`` 12
+minutes there, against 10 seconds for ``prs_table`` on a quiet machine.
+
 FIFOs
 ~~~~~
 
