@@ -7,6 +7,7 @@ module ura_rty_checker
     input logic fmt_rty_valid_t3,
     input logic rty_fmt_take_t3,
     input logic rty_lan_valid_t3,
+    input logic rty_lan_idle_t3,
     input logic lan_rty_ready_t3,
     input logic rty_prs_valid_r4,
     input logic prs_rty_room_r4,
@@ -23,7 +24,12 @@ module ura_rty_checker
     input logic replay_read_t3,
     input logic replay_active_q,
     input logic held_valid_q,
-    input logic [URA_SEQ_BITS-1:0] read_seq_q
+    input logic [URA_SEQ_BITS-1:0] read_seq_q,
+    input logic ack_expire,
+    input logic [15:0] ack_timer_q,
+    input logic [15:0] nak_timer_q,
+    input logic nak_send_t3,
+    input logic [URA_NUM_CHAN-1:0] freed_moved
 );
 
   typedef logic [URA_SEQ_BITS-1:0] seq_t;
@@ -60,11 +66,26 @@ module ura_rty_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rty_fmt_take_t3 |-> fmt_rty_valid_t3 && rty_lan_valid_t3 && lan_rty_ready_t3);
 
-  // The first flit after CONFIG carries a credit block
+  // The first flit after CONFIG carries a credit block, and the peer E
+  // takes the place of a pending NAK
   a_block_after_config :
   assert property (@(posedge clk) disable iff (!rst_n)
       lan_rty_peer_valid && lan_all_active && lan_rty_ready_t3 |->
-      (tx_hdr_t3.flit_type == URA_FLIT_NULL) || (tx_hdr_t3.flit_type == URA_FLIT_NAK));
+      (tx_hdr_t3.flit_type == URA_FLIT_NULL) && !rty_lan_idle_t3 && !nak_send_t3);
+
+  // An idle NULL is one that lanes may drop: it repeats the last block
+  a_idle_null :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rty_lan_idle_t3 |-> (tx_hdr_t3.flit_type == URA_FLIT_NULL) && (freed_moved == '0));
+
+  // Timers stand still outside ACTIVE, so a recovery never ends in a
+  // timeout replay on top of the one the peer E starts
+  a_ack_timer_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lan_all_active |=> (ack_timer_q == '0) && !ack_expire);
+
+  a_nak_timer_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) !lan_all_active |=> (nak_timer_q == '0));
 
   // Single-port replay buffer
   a_replay_port :
@@ -90,6 +111,7 @@ bind ura_rty ura_rty_checker u_rty_checker (
     .fmt_rty_valid_t3(fmt_rty_valid_t3),
     .rty_fmt_take_t3(rty_fmt_take_t3),
     .rty_lan_valid_t3(rty_lan_valid_t3),
+    .rty_lan_idle_t3(rty_lan_idle_t3),
     .lan_rty_ready_t3(lan_rty_ready_t3),
     .rty_prs_valid_r4(rty_prs_valid_r4),
     .prs_rty_room_r4(prs_rty_room_r4),
@@ -106,5 +128,10 @@ bind ura_rty ura_rty_checker u_rty_checker (
     .replay_read_t3(replay_read_t3),
     .replay_active_q(replay_active_q),
     .held_valid_q(held_valid_q),
-    .read_seq_q(read_seq_q)
+    .read_seq_q(read_seq_q),
+    .ack_expire(ack_expire),
+    .ack_timer_q(ack_timer_q),
+    .nak_timer_q(nak_timer_q),
+    .nak_send_t3(nak_send_t3),
+    .freed_moved(freed_moved)
 );

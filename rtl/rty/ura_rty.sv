@@ -13,6 +13,7 @@ module ura_rty
     output logic rty_fmt_credit_due,
     // Transmit flits to integrity and lanes
     output logic rty_lan_valid_t3,
+    output logic rty_lan_idle_t3,
     output ura_flit_t rty_itg_flit_t3,
     input logic lan_rty_ready_t3,
     // Receive flits from integrity
@@ -96,6 +97,7 @@ module ura_rty
   logic replay_active_q;
   logic held_valid_q;
   logic send_t3;
+  logic nak_due_t3;
   logic nak_send_t3;
   logic replay_send_t3;
   logic take_t3;
@@ -111,14 +113,18 @@ module ura_rty
       ura_payload_t'({FEC_PAYLOAD_BITS{1'b1}}) : '1;
 
   // Priority: NAK, replay, new DATA, NULL. The peer E from CONFIG arrives in
-  // the first ACTIVE cycle, and that cycle always sends a NAK or a NULL. A
-  // replay flit held from RECOVERY is stale there, and new data must wait for
-  // the replay that the peer E starts.
+  // the first ACTIVE cycle, and that cycle always sends a NULL. A replay flit
+  // held from RECOVERY is stale there, and new data must wait for the replay
+  // that the peer E starts.
   assign send_t3 = lan_all_active && lan_rty_ready_t3;
-  assign nak_send_t3 = send_t3 && nak_pending_q;
+  assign nak_send_t3 = send_t3 && nak_due_t3;
   assign replay_send_t3 = send_t3 && !nak_pending_q && !lan_rty_peer_valid && held_valid_q;
   assign take_t3 = send_t3 && !nak_pending_q && !replay_active_q && !lan_rty_peer_valid &&
       fmt_rty_valid_t3 && window_open;
+
+  // The peer E in CONFIG asks for the same replay as a NAK would, so a NAK
+  // still pending when the link comes back from RECOVERY is withdrawn
+  assign nak_due_t3 = nak_pending_q && !lan_rty_peer_valid;
 
   assign rty_lan_valid_t3 = lan_all_active;
   assign rty_fmt_take_t3 = take_t3;
@@ -128,7 +134,7 @@ module ura_rty
     tx_hdr_t3.seq = expected_seq_q;
     tx_hdr_t3.flit_type = URA_FLIT_NULL;
     tx_body_t3 = '0;
-    if (nak_pending_q) begin
+    if (nak_due_t3) begin
       tx_hdr_t3.flit_type = URA_FLIT_NAK;
     end else if (held_valid_q && !lan_rty_peer_valid) begin
       tx_hdr_t3.seq = replay_flit_t3.hdr.seq;
@@ -246,6 +252,12 @@ module ura_rty
   assign rty_fmt_credit_due = (|freed_grown) ||
       ((data_since_credit_q >= csr_all_cfg.credit_interval) && (|freed_moved));
 
+  // A NULL that repeats the last block with no new DATA since changes none of
+  // our state, so lanes may drop it or let the next flit take its place. The
+  // first flit after CONFIG is never idle, because it carries the block.
+  assign rty_lan_idle_t3 = (tx_hdr_t3.flit_type == URA_FLIT_NULL) && !lan_rty_peer_valid &&
+      !(|freed_moved) && (data_since_credit_q == '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_since_credit_q <= '0;
@@ -326,7 +338,7 @@ module ura_rty
   // One NAK per loss, then silence until E arrives or the timer repeats it.
   // A pending NAK is withdrawn when E is accepted before its flit slot.
   assign nak_waiting = nak_mode_q && !nak_pending_q;
-  assign nak_expire = nak_waiting && (csr_all_cfg.nak_timeout != '0) &&
+  assign nak_expire = lan_all_active && nak_waiting && (csr_all_cfg.nak_timeout != '0) &&
       (nak_timer_q >= csr_all_cfg.nak_timeout);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +351,7 @@ module ura_rty
     end else if (rx_error_r4 && !nak_mode_q) begin
       nak_mode_q <= 1'b1;
       nak_pending_q <= 1'b1;
-    end else if (nak_send_t3) begin
+    end else if (nak_send_t3 || lan_rty_peer_valid) begin
       nak_pending_q <= 1'b0;
     end else if (nak_expire) begin
       nak_pending_q <= 1'b1;
@@ -349,7 +361,7 @@ module ura_rty
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_timer_q <= '0;
-    end else if (link_clear || !nak_waiting || nak_expire) begin
+    end else if (link_clear || !lan_all_active || !nak_waiting || nak_expire) begin
       nak_timer_q <= '0;
     end else if (nak_timer_q != '1) begin
       nak_timer_q <= nak_timer_q + 1'b1;
@@ -415,14 +427,17 @@ module ura_rty
     end
   end
 
-  // ACK timeout: no progress of O while flits are outstanding
-  assign ack_expire = (unacked != '0) && !oldest_load_r4 && (csr_all_cfg.ack_timeout != '0) &&
-      (ack_timer_q >= csr_all_cfg.ack_timeout);
+  // ACK timeout: no progress of O while flits are outstanding. Both timers
+  // stay at zero outside ACTIVE, since a recovery ends in its own replay from
+  // the peer E and a timeout on top of it would only send the flits twice.
+  assign ack_expire = lan_all_active && (unacked != '0) && !oldest_load_r4 &&
+      (csr_all_cfg.ack_timeout != '0) && (ack_timer_q >= csr_all_cfg.ack_timeout);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_timer_q <= '0;
-    end else if (link_clear || oldest_load_r4 || replay_start || (unacked == '0)) begin
+    end else if (link_clear || !lan_all_active || oldest_load_r4 || replay_start ||
+                 (unacked == '0)) begin
       ack_timer_q <= '0;
     end else if (ack_timer_q != '1) begin
       ack_timer_q <= ack_timer_q + 1'b1;

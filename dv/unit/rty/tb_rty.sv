@@ -34,6 +34,7 @@ module tb_rty;
   logic [URA_SEQ_BITS-1:0] rx_expected[SIDES];
   logic [URA_SEQ_BITS-1:0] peer_expected[SIDES];
   logic peer_valid[SIDES];
+  logic lan_idle[SIDES];
   logic peer_ok[SIDES];
   ura_rty_evt_t evt[SIDES];
   ura_csr_cfg_t cfg;
@@ -51,6 +52,7 @@ module tb_rty;
         .rty_fmt_take_t3(fmt_take[s]),
         .rty_fmt_credit_due(credit_due[s]),
         .rty_lan_valid_t3(lan_valid[s]),
+        .rty_lan_idle_t3(lan_idle[s]),
         .rty_itg_flit_t3(tx_flit[s]),
         .lan_rty_ready_t3(lan_ready[s]),
         .itg_rty_valid_r4(rx_valid[s]),
@@ -142,6 +144,9 @@ module tb_rty;
   logic resume_due;
   int unsigned sent_before;
   int unsigned held_resumes;
+  int unsigned idle_nulls[SIDES];
+  int unsigned naks_withdrawn[SIDES];
+  int unsigned timeouts_before[SIDES];
   logic drop_once[SIDES];
   int bump_channel[SIDES];
   int unsigned nak_with_take[SIDES];
@@ -256,7 +261,7 @@ module tb_rty;
     check(tail == '0, "bytes past the payload are zero");
     check(hdr.ack == model_expected[s][URA_ACK_BITS-1:0], $sformatf("side %0d ack field", s));
 
-    if (model_nak_pending[s]) begin
+    if (model_nak_pending[s] && !peer_valid[s]) begin
       check(hdr.flit_type == URA_FLIT_NAK, $sformatf("side %0d NAK due", s));
       check(hdr.seq == model_expected[s][7:0], "NAK carries E");
       expected_payload = '0;
@@ -264,7 +269,9 @@ module tb_rty;
       model_evt[s].nak_sent = 1'b1;
       count_nak[s]++;
     end else if (peer_valid[s]) begin
-      // First cycle after CONFIG: a block goes out before any replayed flit
+      // First cycle after CONFIG: a block goes out before any replayed flit,
+      // and the peer E takes the place of a pending NAK
+      if (model_nak_pending[s]) naks_withdrawn[s]++;
       check(hdr.flit_type == URA_FLIT_NULL, $sformatf(
             "side %0d first flit after CONFIG is type %0d, expected NULL", s, hdr.flit_type));
       check(hdr.seq == model_expected[s][7:0], "NULL carries E");
@@ -303,6 +310,12 @@ module tb_rty;
       expected_payload[CREDIT_BITS-1:0] = freed[s];
     end
     check(payload == expected_payload, $sformatf("side %0d payload of type %0d", s, hdr.flit_type));
+
+    // A NULL that repeats the last block with no new DATA since may be dropped
+    check(lan_idle[s] == (hdr.flit_type == URA_FLIT_NULL && !peer_valid[s] &&
+                          freed[s] == model_freed_sent[s] && model_since_credit[s] == 0),
+          $sformatf("side %0d idle flag", s));
+    if (lan_idle[s]) idle_nulls[s]++;
 
     // Credit block bookkeeping; replays do not count toward the interval
     if (hdr.flit_type == URA_FLIT_DATA) begin
@@ -436,8 +449,8 @@ module tb_rty;
     model_oldest[s] = oldest_next;
 
     // ACK timeout when nothing else restarts the replay
-    if (!cycle_start[s] && !cycle_stop[s] && !cycle_oldest_load[s] && unacked != 0 &&
-        cfg.ack_timeout != 0 &&
+    if (link_active && !cycle_start[s] && !cycle_stop[s] && !cycle_oldest_load[s] &&
+        unacked != 0 && cfg.ack_timeout != 0 &&
         model_ack_timer[s] >= cfg.ack_timeout) begin
       cycle_start[s] = 1'b1;
       cycle_from[s] = model_oldest[s];
@@ -472,21 +485,22 @@ module tb_rty;
     logic nak_expire;
 
     nak_waiting = model_nak_mode[s] && !model_nak_pending[s];
-    nak_expire = nak_waiting && cfg.nak_timeout != 0 && model_nak_timer[s] >= cfg.nak_timeout;
-    model_nak_timer[s] = (!nak_waiting || nak_expire) ? 0 : model_nak_timer[s] + 1;
+    nak_expire = link_active && nak_waiting && cfg.nak_timeout != 0 &&
+        model_nak_timer[s] >= cfg.nak_timeout;
+    model_nak_timer[s] = (!link_active || !nak_waiting || nak_expire) ? 0 : model_nak_timer[s] + 1;
     if (cycle_accept[s]) begin
       model_nak_mode[s] = 1'b0;
       model_nak_pending[s] = 1'b0;
     end else if (cycle_error[s] && !model_nak_mode[s]) begin
       model_nak_mode[s] = 1'b1;
       model_nak_pending[s] = 1'b1;
-    end else if (cycle_nak_sent[s]) begin
+    end else if (cycle_nak_sent[s] || peer_valid[s]) begin
       model_nak_pending[s] = 1'b0;
     end else if (nak_expire) begin
       model_nak_pending[s] = 1'b1;
     end
 
-    if (cycle_oldest_load[s] || cycle_start[s] || cycle_unacked[s] == 0) begin
+    if (!link_active || cycle_oldest_load[s] || cycle_start[s] || cycle_unacked[s] == 0) begin
       model_ack_timer[s] = 0;
     end else if (model_ack_timer[s] < 16'hffff) begin
       model_ack_timer[s]++;
@@ -887,11 +901,13 @@ module tb_rty;
     check_delivered("idle recovery");
 
     // A block still in flight when the link leaves ACTIVE is lost with it.
-    // Side 0 hears no ACK, so its ACK timer replays and a replay flit is held
-    // at the end of the recovery, while its peer E equals N and restarts no
+    // Side 0 hears no ACK, so its ACK timer replays on slow lanes, and the
+    // link leaves ACTIVE while a replay flit is held. The timers stand still
+    // in the recovery, and at its end the peer E equals N and restarts no
     // replay. New data follows at once.
     held_resumes = 0;
     for (int round = 0; round < 8; round++) begin
+      int unsigned waited;
       link_restart(URA_FEC_SSC3);
       quiet_knobs();
       cfg.ack_timeout = 16'd30;
@@ -900,11 +916,23 @@ module tb_rty;
       fmt_percent[0] = 100;
       repeat (2) step_cycle();
       fmt_percent[0] = 0;
+      ready_period[0] = 16;
       repeat ($urandom_range(40, 80)) step_cycle();
       bump_channel[0] = round % URA_NUM_CHAN;
       repeat (3) step_cycle();
+      waited = 0;
+      while (!g_side[0].u_dut.held_valid_q && waited < 200) begin
+        step_cycle();
+        waited++;
+      end
+      for (int s = 0; s < SIDES; s++) timeouts_before[s] = count_timeout[s];
+      ready_period[0] = 1;
       recovery_cycles = 40;
       repeat (41) step_cycle();
+      for (int s = 0; s < SIDES; s++) begin
+        check(count_timeout[s] == timeouts_before[s],
+              $sformatf("side %0d ACK timeout replay during a recovery", s));
+      end
       fmt_percent[0] = 100;
       repeat (30) step_cycle();
       drain(500);
@@ -944,6 +972,10 @@ module tb_rty;
           "side %0d: sent %0d, received %0d, NAK %0d, replay %0d, timeout %0d, gap %0d, dup %0d, full %0d",
           s, data_sent[s], data_rcvd[s], count_nak[s], count_replay[s], count_timeout[s],
           count_gap[s], count_dup[s], count_fifo[s]);
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      $display("side %0d: %0d idle NULL flits offered, %0d pending NAKs withdrawn after CONFIG", s,
+               idle_nulls[s], naks_withdrawn[s]);
     end
     if (errors == 0) begin
       $display("PASS rty %0d checks", checks);
