@@ -202,6 +202,7 @@ module ura_top
   logic rty_fmt_take_t3;
   logic rty_fmt_credit_due;
   logic rty_lan_valid_t3;
+  logic rty_lan_idle_t3;
   ura_flit_t rty_itg_flit_t3;
   ura_flit_t itg_lan_flit_t3;
   logic lan_rty_ready_t3;
@@ -489,6 +490,7 @@ module ura_top
       .rty_fmt_take_t3(rty_fmt_take_t3),
       .rty_fmt_credit_due(rty_fmt_credit_due),
       .rty_lan_valid_t3(rty_lan_valid_t3),
+      .rty_lan_idle_t3(rty_lan_idle_t3),
       .rty_itg_flit_t3(rty_itg_flit_t3),
       .lan_rty_ready_t3(lan_rty_ready_t3),
       .itg_rty_valid_r4(itg_rty_valid_r4),
@@ -551,6 +553,7 @@ module ura_top
       .phy_rx_data(phy_rx_data),
       .phy_rx_valid(phy_rx_valid),
       .rty_lan_valid_t3(rty_lan_valid_t3),
+      .rty_lan_idle_t3(rty_lan_idle_t3),
       .itg_lan_flit_t3(itg_lan_flit_t3),
       .lan_rty_ready_t3(lan_rty_ready_t3),
       .lan_itg_valid_r2(lan_itg_valid_r2),

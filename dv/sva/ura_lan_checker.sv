@@ -10,8 +10,10 @@ module ura_lan_checker
     input logic phy_tx_ready,
     input logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] phy_tx_data,
     input logic rty_lan_valid_t3,
+    input logic rty_lan_idle_t3,
     input logic lan_rty_ready_t3,
     input logic tx_flit_valid_t4,
+    input logic tx_flit_idle_t4,
     input logic tx_hold_valid_t4,
     input logic tx_marker_load,
     input logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index,
@@ -108,6 +110,16 @@ module ura_lan_checker
       tx_flit_valid_t4 |-> (state_prev_q == URA_LINK_ACTIVE) ||
       (state_prev_q == URA_LINK_RECOVERY));
 
+  // Only an idle NULL may be dropped or overwritten, so every other flit
+  // taken is in the flit or hold register a cycle later
+  a_real_flit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lan_rty_ready_t3 && rty_lan_valid_t3 && !rty_lan_idle_t3 |=>
+      (tx_flit_valid_t4 && !tx_flit_idle_t4) || tx_hold_valid_t4);
+
+  a_idle_flit_only :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_flit_idle_t4 |-> tx_flit_valid_t4);
+
   a_hold_behind_flit :
   assert property (@(posedge clk) disable iff (!rst_n) tx_hold_valid_t4 |-> tx_flit_valid_t4);
 
@@ -166,8 +178,10 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .phy_tx_ready(phy_tx_ready),
     .phy_tx_data(phy_tx_data),
     .rty_lan_valid_t3(rty_lan_valid_t3),
+    .rty_lan_idle_t3(rty_lan_idle_t3),
     .lan_rty_ready_t3(lan_rty_ready_t3),
     .tx_flit_valid_t4(tx_flit_valid_t4),
+    .tx_flit_idle_t4(tx_flit_idle_t4),
     .tx_hold_valid_t4(tx_hold_valid_t4),
     .tx_marker_load(tx_marker_load),
     .tx_beat_index(tx_beat_index),

@@ -14,6 +14,7 @@ module ura_lan
     input logic [URA_NUM_PHY_LANES-1:0] phy_rx_valid,
     // Transmit flits
     input logic rty_lan_valid_t3,
+    input logic rty_lan_idle_t3,
     input ura_flit_t itg_lan_flit_t3,
     output logic lan_rty_ready_t3,
     // Receive flits
@@ -76,6 +77,7 @@ module ura_lan
   logic [URA_LAN_INTERVAL_BITS-1:0] rx_beat_index_r1;
 
   logic tx_flit_valid_t4;
+  logic tx_flit_idle_t4;
   logic tx_hold_valid_t4;
   logic tx_marker_load;
   logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index;
@@ -129,6 +131,7 @@ module ura_lan
       .phy_tx_data(phy_tx_data),
       .phy_tx_ready(phy_tx_ready),
       .rty_lan_valid_t3(rty_lan_valid_t3),
+      .rty_lan_idle_t3(rty_lan_idle_t3),
       .itg_lan_flit_t3(itg_lan_flit_t3),
       .lan_rty_ready_t3(lan_rty_ready_t3),
       .ctl_tx_state(ctl_state),
@@ -140,6 +143,7 @@ module ura_lan
       .ctl_tx_width(ctl_tx_width),
       .csr_tx_marker_interval(csr_all_cfg.marker_interval),
       .tx_flit_valid_t4(tx_flit_valid_t4),
+      .tx_flit_idle_t4(tx_flit_idle_t4),
       .tx_hold_valid_t4(tx_hold_valid_t4),
       .tx_marker_load(tx_marker_load),
       .tx_beat_index(tx_beat_index),

@@ -33,10 +33,11 @@ package ura_lan_pkg;
   localparam int unsigned URA_LAN_MIN_LANES = 4;
   localparam int unsigned URA_LAN_FRESH_BIT = 17;
 
-  // Link-down notice: beats sent, and words in a row that a lane needs to see
+  // Link-down notice: beats sent and words in a row that a lane needs to see,
+  // both on top of one marker interval
   localparam int unsigned URA_LAN_NOTICE_BEATS = 16;
-  localparam int unsigned URA_LAN_NOTICE_BITS = $clog2(URA_LAN_NOTICE_BEATS + 1);
   localparam int unsigned URA_LAN_NOTICE_WORDS = 4;
+  localparam int unsigned URA_LAN_NOTICE_BITS = URA_LAN_INTERVAL_BITS + 1;
 
   // Lane health
   localparam int unsigned URA_LAN_WINDOW_BITS = 6;

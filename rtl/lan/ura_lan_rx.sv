@@ -71,6 +71,7 @@ module ura_lan_rx
   logic lock_clear;
   logic fifo_clear;
   ura_lan_mask_t notice_seen;
+  logic [URA_LAN_NOTICE_BITS-1:0] notice_length;
   ura_lan_index_t notice_lanes;
   logic peer_down_q;
 
@@ -163,6 +164,8 @@ module ura_lan_rx
   logic link_lost;
 
   // Lane controls
+  assign notice_length = URA_LAN_NOTICE_BITS'(csr_rx_marker_interval) +
+      URA_LAN_NOTICE_BITS'(URA_LAN_NOTICE_WORDS);
   assign locking = (ctl_rx_state == URA_LINK_TRAIN) || (ctl_rx_state == URA_LINK_RECOVERY);
   assign lock_clear = (ctl_rx_state == URA_LINK_DOWN) || ctl_rx_relock;
   assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking || align_flush;
@@ -181,6 +184,7 @@ module ura_lan_rx
         .lock_clear(lock_clear),
         .lock_enable(locking),
         .notice_enable(ctl_rx_state != URA_LINK_DOWN),
+        .notice_length(notice_length),
         .fifo_clear(fifo_clear),
         .fifo_write_enable(fifo_write_enable[lane]),
         .fifo_pop(fifo_pop[lane]),

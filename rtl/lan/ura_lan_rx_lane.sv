@@ -14,6 +14,7 @@ module ura_lan_rx_lane
     input logic lock_clear,
     input logic lock_enable,
     input logic notice_enable,
+    input logic [URA_LAN_NOTICE_BITS-1:0] notice_length,
     input logic fifo_clear,
     input logic fifo_write_enable,
     input logic fifo_pop,
@@ -33,7 +34,6 @@ module ura_lan_rx_lane
   localparam ura_lan_index_t StraightLane = ura_lan_index_t'(LANE);
   localparam ura_lan_index_t MirrorLane = ura_lan_index_t'(URA_NUM_PHY_LANES - 1 - LANE);
   localparam int unsigned RunBits = $clog2(URA_LAN_LOCK_WORDS + 1);
-  localparam int unsigned NoticeBits = $clog2(URA_LAN_NOTICE_WORDS + 1);
   localparam int unsigned PtrBits = $clog2(URA_LAN_FIFO_DEPTH);
 
   ura_lan_word_t lane_word_q;
@@ -51,7 +51,7 @@ module ura_lan_rx_lane
   logic reversed_q;
   logic notice_good;
   logic notice_follows;
-  logic [NoticeBits-1:0] notice_run_q;
+  logic [URA_LAN_NOTICE_BITS-1:0] notice_run_q;
   ura_lan_count_t notice_count_q;
 
   ura_lan_word_t fifo_mem_q[URA_LAN_FIFO_DEPTH];
@@ -125,13 +125,16 @@ module ura_lan_rx_lane
     end
   end
 
-  // Link-down notice, the same rules as training lock. The run starts again
-  // on any other word, so an old notice is forgotten once training words come.
+  // Link-down notice, the same word rules as training lock. A peer that is
+  // still ACTIVE puts a marker on every lane after at most one marker interval
+  // of flit beats, so a run longer than that cannot be payload. The run starts
+  // again on any other word, so an old notice is forgotten once training words
+  // come.
   assign notice_good = (train_word.tag == URA_LAN_TAG_NOTICE) && ura_lan_crc_ok(
       lane_word_q
   ) && ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
   assign notice_follows = (notice_run_q != '0) && (train_word.count == notice_count_q + 1'b1);
-  assign notice_seen = (notice_run_q == NoticeBits'(URA_LAN_NOTICE_WORDS));
+  assign notice_seen = (notice_run_q >= notice_length);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +148,7 @@ module ura_lan_rx_lane
       if (!notice_good) begin
         notice_run_q <= '0;
       end else if (!notice_follows) begin
-        notice_run_q <= NoticeBits'(1);
+        notice_run_q <= URA_LAN_NOTICE_BITS'(1);
       end else if (!notice_seen) begin
         notice_run_q <= notice_run_q + 1'b1;
       end

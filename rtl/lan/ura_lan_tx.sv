@@ -5,8 +5,10 @@
 // marker_interval flit beats and another marker, and so on. At 8 or 4 lanes a
 // flit takes two or four beats. A one-flit hold register in front of the flit
 // register lets lan_rty_ready_t3 come from flops alone, while a flit offered
-// when the flit register frees up still goes straight into it. On entry to
-// RECOVERY we finish the flits already taken before the training words start.
+// when the flit register frees up still goes straight into it. An idle NULL
+// waiting in the flit register gives way to the next flit retry offers, so on
+// a slow lane a record never queues behind filler. On entry to RECOVERY we
+// finish the flits already taken before the training words start.
 module ura_lan_tx
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -18,6 +20,7 @@ module ura_lan_tx
     input logic phy_tx_ready,
 
     input logic rty_lan_valid_t3,
+    input logic rty_lan_idle_t3,
     input ura_flit_t itg_lan_flit_t3,
     output logic lan_rty_ready_t3,
 
@@ -31,6 +34,7 @@ module ura_lan_tx
     input logic [URA_LAN_INTERVAL_BITS-1:0] csr_tx_marker_interval,
 
     output logic tx_flit_valid_t4,
+    output logic tx_flit_idle_t4,
     output logic tx_hold_valid_t4,
     output logic tx_marker_load,
     output logic [URA_LAN_INTERVAL_BITS-1:0] tx_beat_index,
@@ -39,6 +43,7 @@ module ura_lan_tx
 
   ura_flit_t flit_q;
   logic flit_valid_q;
+  logic flit_idle_q;
   ura_flit_t hold_q;
   logic hold_valid_q;
   logic active;
@@ -48,7 +53,10 @@ module ura_lan_tx
   logic flit_beat;
   logic flit_done;
   logic flit_free;
+  logic flit_replace;
+  logic flit_open;
   logic flit_take;
+  logic take_real;
   logic flit_load;
   logic hold_load;
   logic [URA_LAN_NOTICE_BITS-1:0] notice_left_q;
@@ -122,21 +130,35 @@ module ura_lan_tx
   assign flit_free = !flit_valid_q || flit_done;
   assign lan_rty_ready_t3 = active && !hold_valid_q;
   assign flit_take = lan_rty_ready_t3 && rty_lan_valid_t3;
-  assign flit_load = flit_free && (hold_valid_q || flit_take);
-  assign hold_load = flit_take && !flit_free;
+  assign take_real = flit_take && !rty_lan_idle_t3;
+
+  // An idle NULL changes nothing in retry, so we may overwrite it as long as
+  // none of its beats has gone out. Idle flits never enter the hold register
+  // and are dropped when the flit register is busy.
+  assign flit_replace = flit_idle_q && (sub_q == '0) && !flit_beat;
+  assign flit_open = flit_free || flit_replace;
+  assign flit_load = flit_open && (hold_valid_q || flit_take);
+  assign hold_load = take_real && !flit_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_valid_q <= 1'b0;
+      flit_idle_q <= 1'b0;
       hold_valid_q <= 1'b0;
     end else if (!sending) begin
       flit_valid_q <= 1'b0;
+      flit_idle_q <= 1'b0;
       hold_valid_q <= 1'b0;
     end else begin
       if (flit_free) begin
         flit_valid_q <= hold_valid_q || flit_take;
       end
-      hold_valid_q <= (hold_valid_q || flit_take) && !flit_free;
+      if (flit_load) begin
+        flit_idle_q <= !hold_valid_q && rty_lan_idle_t3;
+      end else if (flit_free) begin
+        flit_idle_q <= 1'b0;
+      end
+      hold_valid_q <= (hold_valid_q || take_real) && !flit_open;
     end
   end
 
@@ -190,15 +212,17 @@ module ura_lan_tx
 
   assign cfg_word = ura_lan_cfg_word(part_q, cfg_part_data);
 
-  // Link-down notice, sent for a fixed number of beats after a DOWN that the
-  // peer cannot see for itself
+  // Link-down notice after a DOWN that the peer cannot see for itself. It runs
+  // for longer than a marker interval, because the receiver only believes a
+  // run that no flit stream between two markers could hold.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       notice_left_q <= '0;
     end else if (ctl_tx_state != URA_LINK_DOWN) begin
       notice_left_q <= '0;
     end else if (ctl_tx_notice) begin
-      notice_left_q <= URA_LAN_NOTICE_BITS'(URA_LAN_NOTICE_BEATS);
+      notice_left_q <= URA_LAN_NOTICE_BITS'(csr_tx_marker_interval) +
+          URA_LAN_NOTICE_BITS'(URA_LAN_NOTICE_BEATS);
     end else if (phy_tx_ready && (notice_left_q != '0)) begin
       notice_left_q <= notice_left_q - 1'b1;
     end
@@ -282,6 +306,7 @@ module ura_lan_tx
 
   assign phy_tx_data = out_q;
   assign tx_flit_valid_t4 = flit_valid_q;
+  assign tx_flit_idle_t4 = flit_idle_q;
   assign tx_hold_valid_t4 = hold_valid_q;
   assign tx_marker_load = phy_tx_ready && sending && marker_due;
   assign tx_beat_index = beat_index_q;
