@@ -255,9 +255,9 @@ directions, at most 19 DATA flits pass between blocks, and a block costs 7
 payload bytes, or at most 13 with padding.
 
 The rule holds across a recovery because no flit that has been sent is lost
-before the PHY. On entry to RECOVERY the lanes unit finishes the flits it has
+before the PHY, apart from a NULL that only repeats the last block. On entry to RECOVERY the lanes unit finishes the flits it has
 taken before it sends training words. The first flit after CONFIG is always a
-NULL or a NAK, so a block goes out before any DATA flit.
+NULL, so a block goes out before any DATA flit.
 
 Slots
 -----
@@ -604,12 +604,24 @@ A side that goes DOWN from TRAIN, DESKEW, CONFIG or RECOVERY because its
 receiver is left with fewer than 4 good lanes, because of a FEC mode mismatch
 or because of the training timeout sends link-down notice words (tag 0x2B, its
 physical lane number in bits 23:19, a beat count in bits 15:8 and the CRC-8 of
-the training words) on all 18 lanes for 16 beats. A peer in TRAIN, DESKEW,
-CONFIG or RECOVERY that receives 4 of them in a row on 3 or more lanes goes to
-DOWN within 3 beats plus 4 cycles after the first notice word of the third
-such lane is on its ``phy_rx_data``, so the DOWN actions run on both sides. A peer still ACTIVE
-goes to DOWN at its next marker beat. A link-down request, a protocol error
-and a DOWN from ACTIVE send no notice.
+the training words) on all 18 lanes for ``MARKER_INTERVAL`` + 16 beats. A
+receive lane has seen the notice after ``MARKER_INTERVAL`` + 4 notice words in
+a row, each with the lane's own number (k or 17-k on receive lane k), a good
+CRC-8 and a beat count one above the word before it. A peer in TRAIN, DESKEW,
+CONFIG or RECOVERY whose lanes have seen it on 3 or more lanes goes to DOWN
+within ``MARKER_INTERVAL`` + 3 beats plus 4 cycles after the first notice word
+of the third such lane is on its ``phy_rx_data``, so the DOWN actions run on
+both sides. A peer still ACTIVE goes to DOWN at its next marker beat. A
+link-down request, a protocol error and a DOWN from ACTIVE send no notice.
+
+The notice is recognized only where flit payload cannot stand. An ACTIVE side
+sends a marker word on every lane after at most ``MARKER_INTERVAL`` flit
+beats, and a marker word ends a notice run, so flits from a peer that has not
+yet left ACTIVE give at most ``MARKER_INTERVAL`` notice words in a row on any
+lane, whatever their payload. No payload can therefore take a link DOWN, not
+even in the first marker period after a side leaves ACTIVE or DOWN, while its
+peer still sends flits. Both sides must be programmed with the same
+``MARKER_INTERVAL``.
 
 An ACTIVE side takes its peer as DOWN or reset at a marker beat where 3 or more
 good lanes carry no marker and none carries one. When several lanes fail at
@@ -618,10 +630,6 @@ failures, whatever they deliver (zero words included), and the link goes to
 RECOVERY and degrades or goes DOWN by the rules above. Only every good lane
 failing within one marker period looks like a peer that went DOWN.
 
-Flit payload that forges training and notice words can take a side in TRAIN or
-RECOVERY DOWN while its peer is still ACTIVE, that is for up to one marker
-period after the side left ACTIVE or DOWN. The lanes unit notes give the exact
-condition.
 
 Retry
 -----
@@ -643,7 +651,16 @@ restarting a replay under way. With no ACK progress for ``ACK_TIMEOUT`` cycles
 while flits are unacknowledged, the transmitter replays from O. New data waits
 while 63 flits are unacknowledged or a replay runs. A NAK is always sent at the
 next flit slot, ahead of replay and new data. When a side has nothing else to
-send, it sends a NULL flit.
+send, it sends a NULL flit. A NULL that repeats the last credit block, with no
+new DATA flit sent since that block, may be left out or overtaken by the next
+flit, so an idle link does not send a NULL in every flit slot.
+
+The ``ACK_TIMEOUT`` and ``NAK_TIMEOUT`` timers count only while the link is
+ACTIVE, and they start from zero when it returns from RECOVERY. The first flit
+after CONFIG is a NULL, and a NAK that was pending is not sent, because the E
+exchanged in CONFIG already asks for the replay. One recovery therefore
+starts at most one replay on each side, from the peer's E, and no ACK timeout
+falls due during the recovery, however long it lasts.
 
 The following cases are settled as well:
 
@@ -875,8 +892,31 @@ slot in state 0 to 17 bits at slot bit 4.
 Latency and throughput
 ----------------------
 
-On an idle link with FEC on at 16 lanes, a request is on ``phy_tx_data`` at
-most 6 cycles after its valid at the port, and a slot is valid at the far port
-at most 8 cycles after the last lane word of its flit is on ``phy_rx_data``.
+The latency to the PHY is counted from the first cycle a transfer's valid is
+high at the port to the cycle in which ``phy_tx_ready`` takes the first beat of
+the flit that carries it. The latency from the PHY is counted from the cycle
+the last lane word of that flit is on ``phy_rx_data`` to the first cycle of
+valid at the far port. Both apply to a lone transfer on an idle link with FEC
+on at 16 lanes, for every record kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lane rate
+     - to the PHY
+     - from the PHY
+   * - 2.048 Gb/s (a beat every cycle)
+     - at most 6 cycles
+     - at most 8 cycles
+   * - a beat every D cycles (D = 2, 4 and 8 for 1.024, 0.512 and 0.256 Gb/s)
+     - at most 6 + 2 x (D - 1) cycles
+     - at most 8 + (D - 1) cycles
+
+The transfer may wait for one beat to load the PHY output register and one
+more to be taken, which gives the 2 x (D - 1). At 2.048 Gb/s the 6 cycles
+include a marker beat that falls due on the way. At a lower rate a marker beat
+on the way costs D cycles instead of one, so the figure to the PHY may then be
+D - 1 cycles higher. For example, at 0.256 Gb/s a lone AR is on the lanes
+within 20 cycles, or 27 when a marker beat comes first.
 Stream goodput is at least 95% of payload capacity for packets of 1 KB and
 longer, at every lane width and at 0.512 and 2.048 Gb/s per lane.

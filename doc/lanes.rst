@@ -64,7 +64,7 @@ The side then stays in DOWN until firmware brings it up, as after any other link
 A side that leaves DOWN sets its fresh-start flag and latches ``csr_all_cfg.fec_mode`` into ``lan_all_fec_mode``.
 One cycle after CONFIG ends we pulse ``lan_rty_peer_valid`` with the peer E on ``lan_rty_peer_expected``, and, if either side set the fresh-start flag, ``lan_vc_peer_valid`` with the peer queue depths on ``lan_vc_peer_depth``.
 After a recovery only ``lan_rty_peer_valid`` pulses, and the retry unit replays from the peer E.
-The flit register takes one flit from retry in the same cycle as the pulse, and retry makes it a NULL or a NAK.
+The flit register takes one flit from retry in the same cycle as the pulse, and retry makes it a NULL that carries the credit block.
 
 The handshakes are safe because each side only moves on when the peer has shown it has moved as far.
 For example, side A leaves TRAIN when it sees B's locked bit, and from then on A sends deskew words.
@@ -98,26 +98,25 @@ Link-down notice
 ----------------
 
 A side that goes DOWN while it trains, because its receiver settled on fewer than 4 lanes, because the training timeout expired or because the CONFIG records disagree on the FEC mode, tells its peer so.
-For the next 16 beats its transmitter sends notice words on all 18 lanes, and then zero words.
-A receive lane has seen the notice after 4 notice words in a row with its own lane number (k or 17-k, as for training) and beat counts one apart.
+For the next ``marker_interval`` + 16 beats its transmitter sends notice words on all 18 lanes, and then zero words.
+A receive lane has seen the notice after ``marker_interval`` + 4 notice words in a row with its own lane number (k or 17-k, as for training) and beat counts one apart.
 A side in TRAIN, DESKEW, CONFIG or RECOVERY goes to DOWN, without a notice of its own, in the cycle after 3 or more lanes have seen it.
-In TRAIN and RECOVERY this also needs one of our lanes locked on training words, because a peer that is still ACTIVE may send flit payload, and a peer that goes DOWN while training has always had our lanes locked first.
+In TRAIN and RECOVERY this also needs one of our lanes locked on training words, as a peer that goes DOWN while training has always had our lanes locked first.
 The run of a lane starts again at any other word, so a notice from an earlier attempt is forgotten once training words arrive.
 
+The run is longer than a marker interval so that no flit payload can stand for a notice.
+A peer that is still ACTIVE sends flits to a side in RECOVERY until its first marker beat after our training words reach it, and the same holds in TRAIN when the peer was still ACTIVE as we left DOWN.
+Such a peer puts a marker word on every lane, spares included, after at most ``marker_interval`` flit beats, and a marker word ends every notice run.
+So the longest run that flit payload can build on a lane is ``marker_interval`` words, one short of what the receiver needs, whatever the payload holds and whenever it is sent.
+Both sides must use the same ``marker_interval``, which the receiver's marker framing needs anyway.
+For example, at the reset interval of 256 a lane must see 260 notice words in a row, while a flit stream gives at most 256 between two markers.
+
 The first notice word is on ``phy_tx_data`` at most one beat plus one cycle after the state change.
-A training peer is DOWN 3 beats plus 4 cycles after the first notice word of its third lane reaches ``phy_rx_data``.
-With the 3-cycle channel and up to 3 cycles of skew of the unit testbench that is at most 4 beats plus 11 cycles from the state change, 43 cycles at 0.256 Gb/s.
+A training peer is DOWN ``marker_interval`` + 3 beats plus 4 cycles after the first notice word of its third lane reaches ``phy_rx_data``.
+With the 3-cycle channel and up to 3 cycles of skew of the unit testbench that is at most ``marker_interval`` + 4 beats plus 11 cycles from the state change, 2,091 cycles at 0.256 Gb/s and the reset interval.
 A peer that is still ACTIVE finds notice or zero words at its next marker beat and goes to DOWN there, within one marker period.
 
 A DOWN from ACTIVE, or on ``link_down_req``, ``prt_lan_fatal`` or a received notice, sends no notice.
-
-Flit payload can look like a notice, and we do not guard against it.
-A peer that is still ACTIVE sends flits to a side in RECOVERY until its first marker beat after our training words reach it, so for at most one marker period (``marker_interval`` + 1 of the peer's beats) plus the channel delay after we enter RECOVERY.
-The same holds in TRAIN when the peer was still ACTIVE as we left DOWN.
-Payload received in that time takes us DOWN exactly when it carries, on one receive lane, four training words in a row that lock it, and, overlapping in time on three receive lanes, four notice words in a row.
-Every one of those words must have its tag, the number of the lane it arrives on (k or 17-k), a good CRC-8 and a beat count one above the word before it on that lane, and a marker beat in between breaks every run.
-Only lanes in use carry flit words, and only flit words that the payload fills entirely can be forged, so the flits must come back to back with the forged words at the same positions.
-Each forged word fixes 21 or more bits, so random payload never does this, and only payload built for the purpose and timed to the first marker period of a recovery can.
 From ACTIVE the peer sees the markers stop.
 After a firmware request the side may be brought up again at once, and a notice would take down a peer that is about to meet the fresh-start flag in CONFIG.
 
@@ -302,6 +301,14 @@ The flits taken in those two cycles reach ``phy_tx_data`` at t+3, the same singl
 At 8 and 4 lanes, and while ``phy_tx_ready`` is low, both registers fill and retry gets one ready cycle per flit sent.
 Retry must drive ``rty_lan_valid_t3`` in every ACTIVE cycle, with a NULL flit when it has nothing else.
 
+A NULL that changes nothing in retry is marked with ``rty_lan_idle_t3`` (see the retry notes), and we treat it as filler.
+An idle NULL only ever goes into the flit register, never into the hold register.
+If the flit register is busy, the idle NULL is dropped, and if the flit register holds an idle NULL of which no beat has gone out yet, the next flit retry offers takes its place.
+Without this, a slow lane fills both registers with NULL flits while the link is idle, and a record has to wait behind both of them.
+With it, a record on an idle link leaves in the first beat after it reaches the flit register, at any lane rate.
+For example, at 0.256 Gb/s (a beat every 8 cycles) a lone record offered in t3 waits at most 8 cycles for the beat that loads the PHY output register and 8 more for the beat that sends it.
+The choice between sending and replacing an idle NULL is made by the load enables of the flit register alone, so ``phy_tx_ready`` still reaches no further.
+
 The receiver starts counting aligned beats at the first beat after CONFIG in which more than half of the good lanes carry the marker tag, and after that it finds markers by count alone.
 Only CONFIG beats come before it, so payload cannot form that majority, and a bit error in the first marker only costs its lane one marker error.
 Flit beats are never inspected for tags, so no payload can be taken for a marker.
@@ -356,7 +363,6 @@ The following is not built yet.
 
 * Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
-* Flit payload that forges notice words can take a side in TRAIN or RECOVERY DOWN while its peer is still ACTIVE, within the bound given in Link-down notice.
 * The unit has not been through synthesis timing. The rank sums of ``ura_lan_map`` are the deepest new logic, and they are only loaded while a side trains.
 
 Verification
@@ -376,6 +382,8 @@ The testbench checks the following.
 * Recovery requested by firmware on either side, a quick link-down and link-up of one side that takes an ACTIVE peer DOWN, the same during a recovery that the peer meets with the restart in CONFIG, a lane failure on top, and a FEC mode change by ``link_up_req`` while ACTIVE that goes DOWN first on both sides.
 * A lane over ``marker_err_limit`` within one window being replaced by a spare.
 * Flits made of valid training words for every lane never starting a recovery.
+* Idle NULLs offered between lone flits at each lane rate at 16 lanes, with every flit received in order exactly once and every lone flit taken by the PHY at most two beats after the flit register took it, or three with a marker beat on the way.
+* Flits made of training words on lanes 0 to 3 and notice words on the other data lanes, with beat counts one apart from flit to flit, reaching a side in the marker period after it asked for a recovery, four times at different lane rates and from either side, with no side going DOWN and the recovery completing.
 * Bit errors at 1e-5 on every lane of both directions for four windows of 64 markers with no lane marked failed.
 * One bit error aimed at each kind of bring-up word (training words with the locked bit clear and set, deskew words with the aligned bit clear and set, each of the eight CONFIG parts on the lane the receiver reads, and the tag of the first marker), each bring-up reaching ACTIVE with no DOWN and no recovery.
 * 50 bring-ups with random bit errors at 1e-5 on every lane of both directions, each reaching ACTIVE with all 18 lanes good and 16 lanes wide both ways.
@@ -384,6 +392,7 @@ The testbench checks the following.
 * All lanes of one direction but one or two stuck at zero at once, which must go through RECOVERY and then DOWN with a notice, and all 18 stuck at zero, which goes DOWN at once like a peer that went DOWN.
 * After every bring-up and recovery, ``rx_word_lane`` against the lane-use mask and width that the receiver sent in CONFIG and the channel reversal.
 
-Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
+Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, every flit but an idle NULL kept after it is taken, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
 The testbench was last run on seeds 1 and 2, both passing.
+At the top level, ``notice_lookalike_payload`` streams packets whose chunks put training words on lanes 1 to 3 and notice words on lanes 4 to 12 of a 16-lane link with FEC on, in both directions, while each side in turn asks for a recovery, at 2.048, 1.024 and 0.512 Gb/s, and checks that the link recovers every time without going DOWN.
 At the top level the unit carries every regression test at 16 lanes, but no top-level test fails a lane or changes the width yet.

@@ -48,7 +48,7 @@ flit, picked in this order:
      - condition
      - header
    * - NAK
-     - a NAK is pending
+     - a NAK is pending, no ``lan_rty_peer_valid``
      - seq = E, type NAK
    * - replay
      - the RAM output holds a replay flit, no ``lan_rty_peer_valid``
@@ -62,12 +62,22 @@ flit, picked in this order:
      - seq = E, type NULL
 
 In the cycle of ``lan_rty_peer_valid`` (the first ACTIVE cycle after CONFIG)
-only a NAK or a NULL is sent, never a held replay flit. A flit held from a
-replay that ran during the recovery (the ACK timer keeps running) is stale,
-and the peer E restarts or ends that replay anyway. A block therefore always
-comes first after CONFIG. We count a block as sent when lanes takes it, which
-holds because lanes finishes every flit it has taken before it leaves ACTIVE
-for RECOVERY.
+only a NULL is sent, never a held replay flit or a NAK. A flit held from a
+replay read just before the link left ACTIVE is stale, and the peer E restarts
+or ends that replay anyway. Our own E went to the peer in CONFIG and asks for
+the same replay a NAK would, so a pending NAK is withdrawn in that cycle. A
+block therefore always comes first after CONFIG. We count a block as sent when
+lanes takes it, which holds because lanes finishes every flit it has taken
+before it leaves ACTIVE for RECOVERY.
+
+A NULL sent while no freed count has moved since the last block and no new
+DATA flit has gone out since then changes none of our state, since it
+repeats the last block and the interval count is already zero. We mark such
+a NULL with ``rty_lan_idle_t3``, and lanes may drop it or let the next flit
+take its place before it leaves. This keeps a slow link from queueing filler
+in front of a record (see the lanes notes). The first NULL after a DATA flit
+or after a freed count moves is never idle, and neither is the NULL sent with
+``lan_rty_peer_valid``, so every block that matters reaches the wire.
 
 Every flit gets ``ack = E mod 64`` after this multiplexer, and every NULL, NAK
 and DATA_CREDIT flit gets ``vc_rty_freed`` in payload bytes 0 to 6 at the same
@@ -154,6 +164,14 @@ The ACK timer is cleared when O moves, when a replay starts and when nothing
 is outstanding. It must be set longer than the ACK round trip, or a replay will
 be restarted before its first ACK returns.
 
+Both timers count only while the link is ACTIVE. Outside ACTIVE they are held
+at zero and cannot expire, so they start afresh when the link comes back. A
+recovery ends in the replay that the peer E starts, and a timer that had run
+through a long retrain would only add a second replay of the same flits. For
+example, with ``ACK_TIMEOUT`` at 64 and a recovery of several hundred cycles,
+the transmitter replays exactly once, from the peer E, and counts no ACK
+timeout.
+
 Events
 ------
 
@@ -186,7 +204,9 @@ Choices the specification leaves open
 * ``ACK_TIMEOUT`` or ``NAK_TIMEOUT`` set to 0 turns that timer off.
 * A NAK naming N ends a running replay.
 * The ACK timer does not expire in a cycle where O moves.
-* A pending NAK is withdrawn when flit E is accepted first.
+* A pending NAK is withdrawn when flit E is accepted first, and in the first
+  ACTIVE cycle after CONFIG.
+* The ACK and NAK timers stand still outside ACTIVE.
 * A NAK received in the cycle that sends new DATA flit N is checked against
   ``[O, N]`` before that flit. If it names an E below N, the replay runs from
   E up to and including N, since the peer is waiting for E and drops N as a
@@ -227,7 +247,7 @@ bad flit) or lost outright. Up to two link events are taken from a running
 link: a recovery, in which both sides keep their state and resume through
 CONFIG, or a reset of one side alone, which sets the fresh-start flag. Timers
 are free to expire whenever their condition holds, which covers every timeout
-value. A flit that a side does not expect in its state (a flit during CONFIG,
+value, and also covers the RTL, whose timers do not run outside ACTIVE. A flit that a side does not expect in its state (a flit during CONFIG,
 CONFIG while active, an ACK step or explicit E outside ``[O, N]``, a peer E
 outside the window in recovery without a fresh start) is an error. B checks
 that it delivers the data labels in order, each once, and never one sent
@@ -338,12 +358,20 @@ flits coming back, a full window with the peer parser out of room, two-way
 traffic on slow lanes with FEC off, injected duplicates, lost and corrupted
 flits at every lane width, a lost flit recovered by the ACK timeout, a full
 window of duplicates, short timeouts against running replays, and recoveries
-in mid-traffic, recoveries that end with a replay flit held while the peer E
-equals N and a credit block lost in flight, and a NAK that arrives in the cycle
-a new DATA flit is sent. The delay line stands for everything after the unit,
+in mid-traffic, recoveries that begin with a replay flit held on slow lanes and
+end while the peer E equals N with a credit block lost in flight and no ACK
+timeout during the recovery, and a NAK that arrives in the cycle a new DATA
+flit is sent. The model also gives the idle flag of every flit sent. The delay line stands for everything after the unit,
 and a recovery empties it (harsher than the lanes unit, which finishes the
 flits it has taken). For every flit that leaves it the testbench
 checks that the block and the count of new DATA flits the sender used are the
 ones the wire has seen. ``dv/sva/ura_rty_checker.sv`` holds the window,
-pointer, accept, handshake, single-port, replay state and first-block
-assertions. Seeds 1 and 2 were run on this version and pass.
+pointer, accept, handshake, single-port, replay state, first-block and idle
+NULL assertions, and asserts that both timers are zero and the ACK timer
+cannot expire in the cycle after any cycle outside ACTIVE. Seeds 1 and 2 were run on this version and pass.
+
+At the top level, ``recovery_single_replay`` has side B ask for a recovery
+while side A streams read data to it, with ``ACK_TIMEOUT`` at 64 cycles and a
+recovery several times longer. It checks that ``REPLAYS`` of side A grows by
+exactly one, that the flit checker sees exactly one replay on the A to B
+lanes, and that neither side counts an ACK timeout.
