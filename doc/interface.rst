@@ -658,9 +658,12 @@ flit, so an idle link does not send a NULL in every flit slot.
 The ``ACK_TIMEOUT`` and ``NAK_TIMEOUT`` timers count only while the link is
 ACTIVE, and they start from zero when it returns from RECOVERY. The first flit
 after CONFIG is a NULL, and a NAK that was pending is not sent, because the E
-exchanged in CONFIG already asks for the replay. One recovery therefore
-starts at most one replay on each side, from the peer's E, and no ACK timeout
-falls due during the recovery, however long it lasts.
+exchanged in CONFIG already asks for the replay. No ACK timeout falls due
+while a side is in RECOVERY, however long that lasts. A side still runs its
+timer while it stays ACTIVE after its peer has left, which lasts up to one
+marker period plus the drain and channel delays. With ``ACK_TIMEOUT`` longer
+than that, one recovery starts exactly one replay on a side that has flits
+outstanding beyond the peer's E, and none on a side that has not.
 
 The following cases are settled as well:
 

@@ -168,9 +168,11 @@ Both timers count only while the link is ACTIVE. Outside ACTIVE they are held
 at zero and cannot expire, so they start afresh when the link comes back. A
 recovery ends in the replay that the peer E starts, and a timer that had run
 through a long retrain would only add a second replay of the same flits. For
-example, with ``ACK_TIMEOUT`` at 64 and a recovery of several hundred cycles,
+example, with ``ACK_TIMEOUT`` at 120 and a recovery of several hundred cycles,
 the transmitter replays exactly once, from the peer E, and counts no ACK
-timeout.
+timeout. The timer does run while this side is still ACTIVE and its peer has
+already left, which lasts up to one marker period, so ``ACK_TIMEOUT`` must
+also be longer than that to keep the replay single.
 
 Events
 ------
@@ -371,7 +373,8 @@ NULL assertions, and asserts that both timers are zero and the ACK timer
 cannot expire in the cycle after any cycle outside ACTIVE. Seeds 1 and 2 were run on this version and pass.
 
 At the top level, ``recovery_single_replay`` has side B ask for a recovery
-while side A streams read data to it, with ``ACK_TIMEOUT`` at 64 cycles and a
-recovery several times longer. It checks that ``REPLAYS`` of side A grows by
+while side A streams read data to it, with ``MARKER_INTERVAL`` at 16, so that
+A follows within a few tens of cycles, and ``ACK_TIMEOUT`` at 120 cycles,
+less than half the recovery. It checks that ``REPLAYS`` of side A grows by
 exactly one, that the flit checker sees exactly one replay on the A to B
 lanes, and that neither side counts an ACK timeout.

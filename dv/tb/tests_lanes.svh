@@ -551,6 +551,114 @@ task automatic test_lane_fail_mid_replay();
   lane_traffic(60);
 endtask
 
+// B asks for a recovery while A streams R data to it. B's receiver drops the
+// flits in flight, so A replays once from B's E when CONFIG ends. A stays
+// ACTIVE until its next marker beat, so the marker interval is short and
+// ACK_TIMEOUT is longer than that wait but shorter than the recovery. No
+// timeout replay may come on top of the one from B's E, neither in the
+// REPLAYS counter nor on the lanes.
+localparam int CNT_REPLAYS = 9;
+localparam int CNT_ACK_TIMEOUTS = 10;
+localparam int SHORT_ACK_TIMEOUT = 120;
+localparam int SHORT_MARKER_INTERVAL = 16;
+
+task automatic test_recovery_single_replay();
+  longint unsigned replays_before[SIDES], timeouts_before[SIDES];
+  longint unsigned replays[SIDES], timeouts[SIDES];
+  longint unsigned wire_before, wire_starts, start, took;
+  errors_expected = 1;
+  set_marker_interval(SHORT_MARKER_INTERVAL);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  write_both(REG_ACK_TIMEOUT, 32'(SHORT_ACK_TIMEOUT));
+  for (int i = 0; i < 40; i++) queue_read(1, make_read(int'(BURST_INCR), 63, 4, i % 8));
+  wait_until_sent(0, 100, 200_000);
+  for (int side = 0; side < SIDES; side++) begin
+    read_counter(side, CNT_REPLAYS, replays_before[side]);
+    read_counter(side, CNT_ACK_TIMEOUTS, timeouts_before[side]);
+  end
+  wire_before = flit_check[0].replay_starts;
+  start = cycle;
+  firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+  wait_recovered("recovery asked for by B under A->B traffic", 0);
+  took = cycle - start;
+  drain(DRAIN_TIMEOUT);
+  wire_starts = flit_check[0].replay_starts - wire_before;
+  for (int side = 0; side < SIDES; side++) begin
+    read_counter(side, CNT_REPLAYS, replays[side]);
+    read_counter(side, CNT_ACK_TIMEOUTS, timeouts[side]);
+    replays[side] -= replays_before[side];
+    timeouts[side] -= timeouts_before[side];
+  end
+  $display("recovery took %0d cycles with ACK_TIMEOUT %0d: REPLAYS A %0d B %0d, ACK_TIMEOUTS A %0d B %0d, replays seen A->B %0d",
+           took, SHORT_ACK_TIMEOUT, replays[0], replays[1], timeouts[0], timeouts[1], wire_starts);
+  if (took <= longint'(2 * SHORT_ACK_TIMEOUT)) begin
+    tb_fail($sformatf("the recovery took %0d cycles, too short against ACK_TIMEOUT", took));
+  end
+  if (replays[0] != 1) tb_fail($sformatf("side A counted %0d replays for one recovery", replays[0]));
+  if (wire_starts != 1) tb_fail($sformatf("%0d replays on the A->B lanes for one recovery", wire_starts));
+  if (replays[1] > 1) tb_fail($sformatf("side B counted %0d replays for one recovery", replays[1]));
+  for (int side = 0; side < SIDES; side++) begin
+    if (timeouts[side] != 0) begin
+      tb_fail($sformatf("side %s counted %0d ACK timeouts across a recovery", side_name(side),
+                        timeouts[side]));
+    end
+  end
+  lane_traffic(40);
+endtask
+
+// Stream chunks whose payload holds training words on lanes 1 to 3 and notice
+// words on lanes 4 to 12, with beat counts that step by one from chunk to
+// chunk, as a 16-lane link with FEC on carries them. Chunk bytes 4l-3 to 4l
+// of a middle chunk travel on lane l.
+localparam int NOTICE_CHUNKS = 400;
+
+function automatic void notice_packet(output logic [7:0] data[$]);
+  logic [31:0] word;
+  data.delete();
+  for (int i = 0; i < URA_PAYLOAD_FEC_BYTES - 2 - 8; i++) data.push_back(8'h00);
+  for (int chunk = 1; chunk <= NOTICE_CHUNKS; chunk++) begin
+    data.push_back(8'h00);
+    for (int lane = 1; lane <= 12; lane++) begin
+      word = {(lane < 4) ? TRAINING_TAG : 8'h2B, 5'(lane), 3'b000, 8'(chunk), 8'h00};
+      word[7:0] = lane_crc8(word);
+      for (int b = 0; b < 4; b++) data.push_back(word[8*b+:8]);
+    end
+    data.push_back(8'h00);
+    data.push_back(8'h00);
+  end
+endfunction
+
+// Each side in turn asks for a recovery while both stream such packets, so
+// the side that left ACTIVE receives them from its peer until the peer
+// follows at its next marker beat. Neither side may go DOWN.
+task automatic test_notice_lookalike_payload();
+  logic [7:0] data[$];
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  notice_packet(data);
+  for (int round = 0; round < 6; round++) begin
+    int side;
+    side = round % 2;
+    if (round >= 2) set_rate(1 << (round / 2));
+    source_a.queue_data_packet(data);
+    source_b.queue_data_packet(data);
+    repeat ($urandom_range(40, 400)) @(posedge clk);
+    if (side == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+    else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+    wait_recovered($sformatf("recovery of side %s under notice payload", side_name(side)), 0);
+    drain(DRAIN_TIMEOUT);
+    set_rate(1);
+  end
+
+  // The chunks must have put the forged training words where they belong
+  for (int lane = 1; lane < 4; lane++) begin
+    if (monitor_ab.lookalikes[LOOK_TRAINING][lane] == 0 ||
+        monitor_ba.lookalikes[LOOK_TRAINING][lane] == 0) begin
+      tb_fail($sformatf("no forged training word reached lane %0d", lane));
+    end
+  end
+endtask
+
 // Host A never takes R beats and memory A never takes ARs, so side A's R and
 // AR receive queues fill, and then a B->A lane fails
 task automatic test_recovery_full_queues();
@@ -981,7 +1089,7 @@ function automatic bit lanes_has(string name);
                       "skew_each_lane", "lane_fail_mid_replay", "recovery_full_queues",
                       "fec_change_active", "tx_ready_throttle", "bringup_ber",
                       "bringup_bit_errors", "lane_corr_physical", "peer_down_below_4",
-                      "ber_marker_window"};
+                      "ber_marker_window", "recovery_single_replay", "notice_lookalike_payload"};
 endfunction
 
 function automatic void lanes_setup(string name);
@@ -1002,6 +1110,8 @@ endfunction
 `URA_TEST_THEN(skew_each_lane, check_recoveries)
 `URA_TEST_THEN(lane_fail_mid_replay, check_recoveries)
 `URA_TEST_THEN(recovery_full_queues, check_recoveries)
+`URA_TEST_THEN(recovery_single_replay, check_recoveries)
+`URA_TEST_THEN(notice_lookalike_payload, check_recoveries)
 `URA_TEST_THEN(fec_change_active, check_recoveries)
 `URA_TEST_THEN(tx_ready_throttle, check_recoveries)
 `URA_TEST_THEN(bringup_ber, check_recoveries)

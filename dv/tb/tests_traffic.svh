@@ -846,6 +846,111 @@ task automatic arm_slot(int dir, int chan);
   else channel_ba.record_arrival = 1;
 endtask
 
+// Lone AR and message records at one lane rate, a beat every divider cycles.
+// The targets are 6 + 2 x (D - 1) cycles to the PHY and 8 + (D - 1) from it,
+// and a marker beat falling in between may add D - 1 to the first. Half the
+// probes start just after a marker beat and half just before one.
+task automatic rate_latency(int divider);
+  int tx_bound, rx_bound, marker_bound;
+  int worst_clear_tx, worst_marker_tx, worst_rate_rx;
+  tx_bound = 6 + 2 * (divider - 1);
+  marker_bound = tx_bound + (divider - 1);
+  rx_bound = 8 + (divider - 1);
+  worst_clear_tx = 0;
+  worst_marker_tx = 0;
+  worst_rate_rx = 0;
+  set_rate(divider);
+  for (int probe = 0; probe < 16; probe++) begin
+    int side, position, tx_cycles, rx_cycles;
+    bit near_marker, message;
+    string kind;
+    side = probe % 2;
+    message = 1'((probe / 2) % 2);
+    near_marker = (probe >= 8);
+    position = near_marker ? int'(DEFAULT_MARKER_INTERVAL) - 1 - (probe / 4) % 2 : 8;
+    kind = $sformatf("%s (rate divider %0d, %s)", message ? "message" : "AR", divider,
+                     near_marker ? "before a marker" : "after a marker");
+    repeat ($urandom_range(100, 300)) @(posedge clk);
+    if (side == 0) wait (monitor_ab.period_beat == position);
+    else wait (monitor_ba.period_beat == position);
+    tx_cycles = 0;
+    rx_cycles = 0;
+    if (message) begin
+      arm_slot(side, int'(URA_CHAN_MSG));
+      if (side == 0) begin
+        messages_a.probe_cycle = 0;
+        messages_a.probe_armed = 1;
+        messages_b.out_probe_cycle = 0;
+        messages_b.out_probe_armed = 1;
+      end else begin
+        messages_b.probe_cycle = 0;
+        messages_b.probe_armed = 1;
+        messages_a.out_probe_cycle = 0;
+        messages_a.out_probe_armed = 1;
+      end
+      queue_messages(side, 1);
+      drain(DRAIN_TIMEOUT);
+      if (side == 0) begin
+        latency_probe(kind, 0, int'(URA_CHAN_MSG), messages_a.probe_cycle,
+                      messages_b.out_probe_cycle, 1, tx_cycles, rx_cycles);
+        messages_a.probe_armed = 0;
+        messages_b.out_probe_armed = 0;
+      end else begin
+        latency_probe(kind, 1, int'(URA_CHAN_MSG), messages_b.probe_cycle,
+                      messages_a.out_probe_cycle, 1, tx_cycles, rx_cycles);
+        messages_b.probe_armed = 0;
+        messages_a.out_probe_armed = 0;
+      end
+    end else begin
+      arm_slot(side, int'(URA_CHAN_AR));
+      if (side == 0) begin
+        host_a.probe_cycle = 0;
+        host_a.probe_armed = 1;
+        memory_b.probe_cycle = 0;
+        memory_b.probe_armed = 1;
+      end else begin
+        host_b.probe_cycle = 0;
+        host_b.probe_armed = 1;
+        memory_a.probe_cycle = 0;
+        memory_a.probe_armed = 1;
+      end
+      queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
+      drain(DRAIN_TIMEOUT);
+      if (side == 0) begin
+        latency_probe(kind, 0, int'(URA_CHAN_AR), host_a.probe_cycle, memory_b.probe_cycle, 1,
+                      tx_cycles, rx_cycles);
+        host_a.probe_armed = 0;
+        memory_b.probe_armed = 0;
+      end else begin
+        latency_probe(kind, 1, int'(URA_CHAN_AR), host_b.probe_cycle, memory_a.probe_cycle, 1,
+                      tx_cycles, rx_cycles);
+        host_b.probe_armed = 0;
+        memory_a.probe_armed = 0;
+      end
+    end
+    if (near_marker && tx_cycles > worst_marker_tx) worst_marker_tx = tx_cycles;
+    if (!near_marker && tx_cycles > worst_clear_tx) worst_clear_tx = tx_cycles;
+    if (rx_cycles > worst_rate_rx) worst_rate_rx = rx_cycles;
+  end
+  set_rate(1);
+  $display("METRIC latency_tx_divider%0d %0d cycles, target %0d (%0d with a marker beat: %0d)",
+           divider, worst_clear_tx, tx_bound, marker_bound, worst_marker_tx);
+  $display("METRIC latency_rx_divider%0d %0d cycles, target %0d", divider, worst_rate_rx,
+           rx_bound);
+  if (worst_clear_tx > tx_bound) begin
+    tb_fail($sformatf("transmit latency %0d cycles at rate divider %0d, target %0d",
+                      worst_clear_tx, divider, tx_bound));
+  end
+  if (worst_marker_tx > marker_bound) begin
+    tb_fail($sformatf("transmit latency %0d cycles next to a marker at rate divider %0d, target %0d",
+                      worst_marker_tx, divider, marker_bound));
+  end
+  if (worst_rate_rx > rx_bound) begin
+    tb_fail($sformatf("receive latency %0d cycles at rate divider %0d, target %0d",
+                      worst_rate_rx, divider, rx_bound));
+  end
+endtask
+
 task automatic test_latency_all_kinds();
   int worst_tx, worst_rx, worst_second_rx;
   int second_slots;
@@ -1040,9 +1145,11 @@ task automatic test_latency_all_kinds();
   end
 
   // Second slot of a flit: an AR and a message offered 0 to 3 cycles apart, in
-  // either order, with a flit slot every second or fourth cycle. The formatter
-  // takes the two from different ports, so only some offsets put them in one
-  // flit, and we probe until enough pairs did.
+  // either order, with a flit slot every second or fourth cycle. On an idle
+  // link the lanes unit takes a lone slot's flit at once, so two AW records go
+  // just ahead and fill its flit and hold registers, and the pair waits in
+  // the formatter. The formatter takes the two from different ports, so only
+  // some offsets put them in one flit, and we probe until enough pairs did.
   for (int probe = 0; probe < SECOND_SLOT_PROBES && second_slots < SECOND_SLOT_PAIRS; probe++) begin
     int side, gap, divider;
     bit message_first;
@@ -1078,11 +1185,19 @@ task automatic test_latency_all_kinds();
       messages_a.out_probe_armed = 1;
     end
     @(negedge clk);
+    if (side == 0) host_a.w_gap_percent = 100;
+    else host_b.w_gap_percent = 100;
+    queue_write(side, make_write(int'(BURST_INCR), 0, 4, -1, STROBES_FULL));
+    queue_write(side, make_write(int'(BURST_INCR), 0, 4, -1, STROBES_FULL));
+    @(negedge clk);
     if (message_first) queue_messages(side, 1);
     else queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
     repeat (gap) @(negedge clk);
     if (message_first) queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
     else queue_messages(side, 1);
+    repeat (20) @(negedge clk);
+    if (side == 0) host_a.w_gap_percent = 0;
+    else host_b.w_gap_percent = 0;
     drain(DRAIN_TIMEOUT);
     dummy_tx = 0;
     rx_ar = 0;
@@ -1119,6 +1234,12 @@ task automatic test_latency_all_kinds();
     if (rx_msg > worst_rx) worst_rx = rx_msg;
   end
   set_rate(1);
+
+  // Lone records at 1.024, 0.512 and 0.256 Gb/s per lane
+  for (int rate_step = 1; rate_step < 4; rate_step++) begin
+    rate_latency(1 << rate_step);
+  end
+
   $display("latency worst: to PHY %0d cycles (target 6), PHY to valid %0d cycles (target 8), second slots %0d with worst %0d",
            worst_tx, worst_rx, second_slots, worst_second_rx);
   if (worst_tx > 6) tb_fail($sformatf("transmit latency %0d cycles, target 6", worst_tx));

@@ -92,6 +92,24 @@ module ura_tb_stream_src
     make_packet(length, beats);
   endfunction
 
+  // A packet of given bytes in full beats, for tests that shape the payload
+  function automatic void queue_data_packet(logic [7:0] data[$]);
+    beat_t beat;
+    int count;
+    beat.first = 1;
+    beat.user = {$urandom, $urandom};
+    for (int start = 0; start < data.size(); start += URA_STRM_KEEP_BITS) begin
+      count = (data.size() - start > URA_STRM_KEEP_BITS) ? URA_STRM_KEEP_BITS : data.size() - start;
+      beat.data = '0;
+      for (int i = 0; i < count; i++) beat.data[8*i+:8] = data[start+i];
+      beat.keep = (count == URA_STRM_KEEP_BITS) ? '1 : ((64'd1 << count) - 1);
+      beat.last = (start + count == data.size());
+      beats.push_back(beat);
+      beat.first = 0;
+      beat.user = {$urandom, $urandom};
+    end
+  endfunction
+
   function automatic void arm_exit_packet(int length);
     exit_beats.delete();
     make_packet(length, exit_beats);

@@ -87,6 +87,20 @@ module tb_lan;
   logic lenient;
   logic noisy_data;
   int unsigned flit_mode;
+
+  // Idle mode: records come now and then, and between them the retry model
+  // offers idle NULLs, which lanes may drop or overwrite. They carry one
+  // fixed word on every lane and are not numbered.
+  logic idle_mode;
+  int unsigned record_percent;
+  int unsigned records_pending[SIDES];
+  logic rty_idle[SIDES];
+  logic mon_idle[SIDES];
+  logic take_lone_q[SIDES][$];
+  int unsigned take_markers_q[SIDES][$];
+  int unsigned lone_flits[SIDES];
+  int unsigned idle_beats[SIDES];
+  longint unsigned lone_worst[SIDES];
   int unsigned dropped[SIDES];
   int unsigned noisy_flits[SIDES];
   logic restart_seen[SIDES];
@@ -154,6 +168,7 @@ module tb_lan;
         .phy_rx_data(rx_data[side]),
         .phy_rx_valid(rx_valid[side]),
         .rty_lan_valid_t3(rty_valid[side]),
+        .rty_lan_idle_t3(rty_idle[side]),
         .itg_lan_flit_t3(tx_flit[side]),
         .lan_rty_ready_t3(lan_ready[side]),
         .lan_itg_valid_r2(itg_valid[side]),
@@ -206,9 +221,26 @@ module tb_lan;
     return {body, ref_crc8(body)};
   endfunction
 
-  function automatic ura_flit_t random_flit();
+  // Link-down notice word of a lane as the reference format gives it
+  function automatic logic [31:0] notice_word(int unsigned lane, logic [7:0] count);
+    logic [23:0] body;
+    body = {8'h2B, 5'(lane), 3'b000, count};
+    return {body, ref_crc8(body)};
+  endfunction
+
+  function automatic ura_flit_t random_flit(int unsigned index);
     ura_flit_t   flit;
     int unsigned kind;
+    if (flit_mode == 2) begin
+      // Flit n holds, for the lane each word travels on at 16 lanes, training
+      // words on lanes 0 to 3 and notice words on the rest, all with beat
+      // count n, so back-to-back flits form runs on every lane
+      for (int word = 0; word < URA_FLIT_WORDS; word++) begin
+        flit[32*word+:32] = (word < 4) ? training_word(word, 1'b0, 8'(index)) :
+            notice_word(word, 8'(index));
+      end
+      return flit;
+    end
     kind = (flit_mode == 1) ? 8 : $urandom_range(7);
     for (int word = 0; word < URA_FLIT_WORDS; word++) begin
       case (kind)
@@ -227,8 +259,29 @@ module tb_lan;
     return flit;
   endfunction
 
+  function automatic logic [31:0] idle_word(int side);
+    return {16'hE1D1, 16'(side)};
+  endfunction
+
+  function automatic logic is_idle_flit(int side, ura_flit_t flit, int unsigned words);
+    for (int word = 0; word < words; word++) begin
+      if (flit[32*word+:32] != idle_word(side)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // First beat of an idle NULL: every lane in use carries the idle word
+  function automatic logic is_idle_beat(int side, lane_words_t words);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (mon_lane_logical[side][lane] < mon_width[side] && words[lane] != idle_word(side)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic ura_flit_t flit_at(int side, int unsigned index);
-    while (hist[side].size() <= index) hist[side].push_back(random_flit());
+    while (hist[side].size() <= index) hist[side].push_back(random_flit(hist[side].size()));
     return hist[side][index];
   endfunction
 
@@ -297,6 +350,7 @@ module tb_lan;
     ura_flit_t expected;
     ura_flit_t diff;
     src = 1 - side;
+    if (is_idle_flit(src, itg_flit[side], URA_FLIT_WORDS)) return;
     expected = flit_at(src, rx_abs[side]);
     diff = itg_flit[side] ^ expected;
     if (diff != '0) begin
@@ -360,10 +414,13 @@ module tb_lan;
       for (int side = 0; side < SIDES; side++) begin
         int unsigned send_before;
         send_before = next_send[side];
-        if (lan_ready[side] && rty_valid[side]) begin
+        if (lan_ready[side] && rty_valid[side] && !rty_idle[side]) begin
+          take_lone_q[side].push_back(mon_q[side].size() == 0);
+          take_markers_q[side].push_back(markers_seen[side]);
           mon_q[side].push_back(tx_flit[side]);
           take_cycle_q[side].push_back(cycle);
           next_send[side]++;
+          if (records_pending[side] != 0) records_pending[side]--;
         end
         if (rty_peer_valid[side]) begin
           rty_pulses[side]++;
@@ -391,10 +448,20 @@ module tb_lan;
           next_send[side] = 0;
           rx_abs[side] = 0;
           phy_cycle_q[side].delete();
+          records_pending[side] = 0;
         end
       end
       for (int side = 0; side < SIDES; side++) begin
-        tx_flit[side] <= flit_at(side, next_send[side]);
+        if (idle_mode && link_active[side] && $urandom_range(99) < record_percent) begin
+          records_pending[side]++;
+        end
+        if (idle_mode && records_pending[side] == 0) begin
+          rty_idle[side] <= 1'b1;
+          tx_flit[side]  <= {URA_FLIT_WORDS{idle_word(side)}};
+        end else begin
+          rty_idle[side] <= 1'b0;
+          tx_flit[side]  <= flit_at(side, next_send[side]);
+        end
         rx_expected[side] <= 8'(rx_abs[side]) + e_offset[side];
       end
     end
@@ -409,12 +476,16 @@ module tb_lan;
           mon_count_valid[side] = 1'b0;
           mon_q[side].delete();
           take_cycle_q[side].delete();
+          take_lone_q[side].delete();
+          take_markers_q[side].delete();
         end
         if (status[side].state == URA_LINK_RECOVERY && mon_phase[side] == MON_ACTIVE) begin
           mon_phase[side] = MON_RECOVER;
           mon_count_valid[side] = 1'b0;
           mon_q[side].delete();
           take_cycle_q[side].delete();
+          take_lone_q[side].delete();
+          take_markers_q[side].delete();
         end
         if (tx_ready[side]) begin
           monitor_beat(side);
@@ -615,10 +686,42 @@ module tb_lan;
       markers_seen[side]++;
       mon_since_marker[side] = 0;
       checks++;
+    end else if (mon_sub[side] == 0 && is_idle_beat(side, words)) begin
+      // An idle NULL that was not overwritten
+      mon_idle[side] = 1'b1;
+      idle_beats[side]++;
+      mon_since_marker[side]++;
+      mon_sub[side] = (mon_width[side] == DATA_LANES) ? 0 : 1;
+      if (mon_sub[side] == 0) mon_idle[side] = 1'b0;
+      checks++;
+    end else if (mon_idle[side]) begin
+      mon_since_marker[side]++;
+      if ((mon_sub[side] + 1) * mon_width[side] == DATA_LANES) begin
+        mon_sub[side]  = 0;
+        mon_idle[side] = 1'b0;
+      end else begin
+        mon_sub[side]++;
+      end
     end else begin
       int unsigned width;
       width = mon_width[side];
       if (mon_q[side].size() == 0) fail($sformatf("side %0d flit beat with no flit taken", side));
+      // A record that found no other flit ahead leaves in the first beat
+      // after the flit register takes it and is sent in the next, plus one
+      // beat for a marker on the way
+      if (idle_mode && mon_sub[side] == 0 && take_lone_q[side][0]) begin
+        longint unsigned delay;
+        longint unsigned bound;
+        delay = cycle - take_cycle_q[side][0];
+        bound = 2 * rate + ((markers_seen[side] != take_markers_q[side][0]) ? rate : 0);
+        if (delay > lone_worst[side]) lone_worst[side] = delay;
+        if (delay > bound) begin
+          fail($sformatf("side %0d lone flit took %0d cycles to the PHY, bound %0d", side, delay,
+                         bound));
+        end
+        lone_flits[side]++;
+        checks++;
+      end
       for (int lane = 0; lane < LANES; lane++) begin
         logic [31:0] expected;
         int unsigned logical;
@@ -652,6 +755,8 @@ module tb_lan;
         phy_cycle_q[side].push_back(cycle);
         void'(mon_q[side].pop_front());
         void'(take_cycle_q[side].pop_front());
+        void'(take_lone_q[side].pop_front());
+        void'(take_markers_q[side].pop_front());
         mon_sub[side] = 0;
       end else begin
         mon_sub[side]++;
@@ -1210,7 +1315,7 @@ module tb_lan;
     if (peer_state == URA_LINK_ACTIVE) begin
       bound = (mon_interval + 2) * rate + PIPE_DEPTH + 8;
     end else begin
-      bound = (ura_lan_pkg::URA_LAN_NOTICE_WORDS + 2) * rate + PIPE_DEPTH + 8;
+      bound = (mon_interval + ura_lan_pkg::URA_LAN_NOTICE_WORDS + 2) * rate + PIPE_DEPTH + 8;
     end
     waited = 0;
     while (!link_down[1-first] && waited < bound) begin
@@ -1501,6 +1606,66 @@ module tb_lan;
     checks++;
   endtask
 
+  // Idle NULLs between lone records at one lane rate: lanes drops or
+  // overwrites them, every record arrives in order, and each lone record
+  // reaches the PHY within two beats of the flit register taking it
+  task automatic idle_run(int unsigned new_rate);
+    set_channel(new_rate, 1, 0, 1'($urandom), 1'($urandom));
+    setup_sides(random_interval(), URA_FEC_SSC3, URA_FEC_SSC3);
+    wait_cycles(PIPE_DEPTH + 2);
+    idle_mode = 1'b1;
+    record_percent = 2;
+    for (int side = 0; side < SIDES; side++) begin
+      lone_flits[side] = 0;
+      lone_worst[side] = 0;
+    end
+    bring_up(1'b1);
+    carry_traffic(60);
+    record_percent = 60;
+    carry_traffic(100);
+    record_percent = 2;
+    carry_traffic(30);
+    for (int side = 0; side < SIDES; side++) begin
+      if (lone_flits[side] < 20) fail($sformatf("side %0d sent only %0d lone records", side,
+                                                lone_flits[side]));
+    end
+    $display("idle run at rate divider %0d: lone records %0d and %0d, worst %0d and %0d cycles to the PHY, idle NULL flits sent %0d and %0d",
+             new_rate, lone_flits[0], lone_flits[1], lone_worst[0], lone_worst[1], idle_beats[0],
+             idle_beats[1]);
+    idle_mode = 1'b0;
+    tear_down($urandom_range(1), 1'b0);
+    checks++;
+  endtask
+
+  // Payload built from training and notice words reaches a side that has just
+  // asked for a recovery, for the whole marker period in which its peer is
+  // still ACTIVE. Neither side may go DOWN, and the recovery must complete.
+  task automatic notice_payload_run(int unsigned new_rate, int side);
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    set_channel(new_rate, 1, 0, 1'($urandom), 1'($urandom));
+    setup_sides(10'd256, URA_FEC_SSC3, URA_FEC_SSC3);
+    wait_cycles(PIPE_DEPTH + 2);
+    flit_mode = 2;
+    bring_up(1'b1);
+    lenient = 1'b1;
+    allow_marker_errors(1'b1);
+    for (int index = 0; index < SIDES; index++) mon_fresh[index] = FRESH_CLEAR;
+    carry_traffic(30);
+    snapshot(recovery_before, down_before);
+    pulse_link_up(side);
+    await_recovery(recovery_before, down_before);
+    carry_traffic(60);
+    for (int index = 0; index < SIDES; index++) begin
+      if (down_count[index] != down_before[index]) fail("notice payload took a side DOWN");
+    end
+    flit_mode = 0;
+    allow_marker_errors(1'b0);
+    tear_down($urandom_range(1), 1'b0);
+    lenient = 1'b0;
+    checks++;
+  endtask
+
   function automatic logic [9:0] random_interval();
     case ($urandom_range(
         5
@@ -1526,6 +1691,8 @@ module tb_lan;
     lenient = 1'b0;
     noisy_data = 1'b0;
     flit_mode = 0;
+    idle_mode = 1'b0;
+    record_percent = 0;
     rate = 1;
     ready_random = 1'b0;
     mon_interval = 10'd256;
@@ -1543,6 +1710,10 @@ module tb_lan;
       marker_err_seen[side] = '0;
       marker_err_allowed[side] = '0;
       rty_valid[side] = 1'b1;
+      rty_idle[side] = 1'b0;
+      mon_idle[side] = 1'b0;
+      records_pending[side] = 0;
+      idle_beats[side] = 0;
       tx_flit[side] = '0;
       rx_expected[side] = '0;
       own_depth[side] = '0;
@@ -1740,6 +1911,18 @@ module tb_lan;
     training_payload_run(1 << $urandom_range(3));
     step_name = "bit_error_run";
     bit_error_run(4);
+
+    // Idle NULLs between lone records at every lane rate
+    for (int rate_step = 0; rate_step < 4; rate_step++) begin
+      step_name = "idle_run";
+      idle_run(1 << rate_step);
+    end
+
+    // Payload of notice words while the peer is still ACTIVE, both directions
+    for (int run = 0; run < 4; run++) begin
+      step_name = $sformatf("notice_payload_run %0d", run);
+      notice_payload_run((run < 2) ? 1 : (1 << $urandom_range(1, 3)), run % 2);
+    end
 
     $display(
         "lan: %0d and %0d flits received, %0d and %0d dropped around recoveries, %0d and %0d recoveries, %0d restarts from CONFIG, flit beats at 16, 8, 4 lanes %0d %0d %0d, %0d and %0d damaged flits",
