@@ -1,7 +1,11 @@
 // Retry: sequence numbers, acknowledgement and go-back-N replay
 module ura_rty
   import ura_pkg::*;
-(
+#(
+    // Smaller sizes are for the formal proofs only
+    parameter int unsigned SEQ_BITS = URA_SEQ_BITS,
+    parameter int unsigned REPLAY_DEPTH = URA_REPLAY_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -29,8 +33,8 @@ module ura_rty
     output ura_credit_blk_t rty_vc_credit_blk_r4,
     input ura_credit_blk_t vc_rty_freed,
     // Link state exchange
-    output logic [URA_SEQ_BITS-1:0] rty_lan_rx_expected,
-    input logic [URA_SEQ_BITS-1:0] lan_rty_peer_expected,
+    output logic [SEQ_BITS-1:0] rty_lan_rx_expected,
+    input logic [SEQ_BITS-1:0] lan_rty_peer_expected,
     input logic lan_rty_peer_valid,
     output logic rty_lan_peer_ok,
     // Control
@@ -49,18 +53,18 @@ module ura_rty
   // On the receive side we accept only the flit numbered E, send one NAK per
   // loss and drop everything else until E arrives.
 
-  localparam int unsigned INDEX_BITS = $clog2(URA_REPLAY_DEPTH);
+  localparam int unsigned INDEX_BITS = $clog2(REPLAY_DEPTH);
   localparam int unsigned HDR_BITS = URA_HDR_BYTES * 8;
   localparam int unsigned CREDIT_BITS = URA_CREDIT_BYTES * 8;
   localparam int unsigned FEC_PAYLOAD_BITS = URA_PAYLOAD_FEC_BYTES * 8;
   localparam int unsigned INTERVAL_BITS = $bits(csr_all_cfg.credit_interval);
   localparam int unsigned TIMER_BITS = $bits(csr_all_cfg.ack_timeout);
 
-  typedef logic [URA_SEQ_BITS-1:0] seq_t;
-  typedef logic [URA_ACK_BITS-1:0] ack_t;
+  typedef logic [SEQ_BITS-1:0] seq_t;
+  typedef logic [INDEX_BITS-1:0] ack_t;
   typedef logic [TIMER_BITS-1:0] timer_t;
 
-  localparam seq_t MAX_UNACKED = seq_t'(URA_MAX_UNACKED);
+  localparam seq_t MAX_UNACKED = seq_t'(REPLAY_DEPTH - 1);
 
   // Quarter of each receive queue, in ura_chan_e order
   localparam ura_credit_blk_t CREDIT_QUARTER = {
@@ -174,7 +178,7 @@ module ura_rty
 
   ura_ram_1p #(
       .WIDTH(URA_STORED_BITS),
-      .DEPTH(URA_REPLAY_DEPTH)
+      .DEPTH(REPLAY_DEPTH)
   ) u_replay_ram (
       .clk(clk),
       .en(replay_write_t3 || replay_read_t3),

@@ -1,0 +1,28 @@
+[tasks]
+prove
+progress
+
+[options]
+prove: mode prove
+prove: depth 4
+progress: mode prove
+
+[engines]
+prove: smtbmc yices
+progress: abc pdr
+
+[script]
+prove: read_slang ura_pkg.sv ura_ram_1p.sv ura_rty.sv rty_link_formal.sv --top rty_link_formal
+progress: read_slang ura_pkg.sv ura_ram_1p.sv ura_rty.sv rty_link_formal.sv --top rty_link_formal -G PROGRESS=1
+prep -top rty_link_formal
+memory_map
+opt -full
+splitcells
+opt_clean
+opt -full
+
+[files]
+../../../rtl/common/ura_pkg.sv
+../../../rtl/common/ura_ram_1p.sv
+../../../rtl/rty/ura_rty.sv
+rty_link_formal.sv

@@ -1,0 +1,26 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang ura_pkg.sv ura_fifo.sv ura_ram_2p.sv ura_vc_pkg.sv ura_vc_flop_queue.sv ura_vc_ram_queue.sv ura_vc_sched.sv ura_vc.sv vc_credit_formal.sv --top vc_credit_formal
+prep -top vc_credit_formal
+memory_map
+opt -full
+splitcells
+opt_clean
+opt -full
+
+[files]
+../../../rtl/common/ura_pkg.sv
+../../../rtl/common/ura_fifo.sv
+../../../rtl/common/ura_ram_2p.sv
+../../../rtl/vc/ura_vc_pkg.sv
+../../../rtl/vc/ura_vc_flop_queue.sv
+../../../rtl/vc/ura_vc_ram_queue.sv
+../../../rtl/vc/ura_vc_sched.sv
+../../../rtl/vc/ura_vc.sv
+vc_credit_formal.sv
