@@ -23,13 +23,39 @@ module ura_rty_checker
     input logic replay_read_t3,
     input logic replay_active_q,
     input logic held_valid_q,
-    input logic [URA_SEQ_BITS-1:0] read_seq_q
+    input logic [URA_SEQ_BITS-1:0] read_seq_q,
+    input logic replay_start,
+    input logic [URA_SEQ_BITS-1:0] replay_from,
+    input logic peer_resume,
+    input logic nak_rcvd_r4,
+    input ura_flit_hdr_t rx_hdr_r4,
+    input logic rx_accept_r4
 );
 
   typedef logic [URA_SEQ_BITS-1:0] seq_t;
 
   seq_t unacked;
+  logic send;
+  logic send_data;
+  logic nak_in_window;
+  seq_t replay_next_q;
+
   assign unacked = next_seq_q - oldest_seq_q;
+  assign send = rty_lan_valid_t3 && lan_rty_ready_t3;
+  assign send_data = send && ((tx_hdr_t3.flit_type == URA_FLIT_DATA) ||
+      (tx_hdr_t3.flit_type == URA_FLIT_DATA_CREDIT));
+  assign nak_in_window = nak_rcvd_r4 && (seq_t'(rx_hdr_r4.seq - oldest_seq_q) < unacked);
+
+  // Sequence number the next replayed flit must carry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_next_q <= '0;
+    end else if (replay_start) begin
+      replay_next_q <= replay_from;
+    end else if (send_data && !rty_fmt_take_t3) begin
+      replay_next_q <= replay_next_q + 1'b1;
+    end
+  end
 
   // Window
   a_unacked_limit :
@@ -39,7 +65,32 @@ module ura_rty_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       oldest_load_r4 |-> (seq_t'(oldest_next_r4 - oldest_seq_q) <= unacked));
 
+  // Every DATA flit sent is new flit N or one of the unacknowledged window below it
+  a_sent_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_data |-> rty_fmt_take_t3 ? (tx_hdr_t3.seq == next_seq_q) :
+      (seq_t'(next_seq_q - tx_hdr_t3.seq) >= 1 &&
+       seq_t'(next_seq_q - tx_hdr_t3.seq) <= seq_t'(URA_MAX_UNACKED)));
+
+  // A NAK whose E lies in [O, N) replays from E, a timeout replays from O,
+  // and replayed flits follow each other without a gap
+  a_replay_from_nak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nak_in_window && !peer_resume |-> replay_start && replay_from == rx_hdr_r4.seq);
+
+  a_replay_from_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_start && !nak_rcvd_r4 && !peer_resume |-> replay_from == oldest_seq_q);
+
+  a_replay_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_data && !rty_fmt_take_t3 && !lan_all_down |-> tx_hdr_t3.seq == replay_next_q);
+
   // Receive sequence
+  a_accept_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_accept_r4 |-> rx_hdr_r4.seq == expected_seq_q);
+
   a_expected_on_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
       !lan_all_down && !rty_prs_valid_r4 |=> $stable(
@@ -106,5 +157,11 @@ bind ura_rty ura_rty_checker u_rty_checker (
     .replay_read_t3(replay_read_t3),
     .replay_active_q(replay_active_q),
     .held_valid_q(held_valid_q),
-    .read_seq_q(read_seq_q)
+    .read_seq_q(read_seq_q),
+    .replay_start(replay_start),
+    .replay_from(replay_from),
+    .peer_resume(peer_resume),
+    .nak_rcvd_r4(nak_rcvd_r4),
+    .rx_hdr_r4(rx_hdr_r4),
+    .rx_accept_r4(rx_accept_r4)
 );

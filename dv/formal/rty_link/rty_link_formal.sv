@@ -1,4 +1,8 @@
 // Two retry units back to back through a channel that drops, corrupts and delays flits
+// The progress run takes the safety properties, proven in the other run, as
+// assumptions
+`define SAFETY(property) if (PROGRESS) assume(property); else assert(property)
+
 module rty_link_formal
   import ura_pkg::*;
 #(
@@ -353,58 +357,58 @@ module rty_link_formal
   always_comb begin
     if (rst_n) begin
       // Delivery in order and exactly once: the k-th accepted flit carries tag k
-      assert (!b_prs_valid || b_prs_payload[TAG_LSB+:TAG_BITS] == delivered_tag_q);
+      `SAFETY(!b_prs_valid || b_prs_payload[TAG_LSB+:TAG_BITS] == delivered_tag_q);
 
       // Window
-      assert (a_unacked <= seq_t'(MAX_UNACKED));
-      assert (!a_take || a_unacked < seq_t'(MAX_UNACKED));
+      `SAFETY(a_unacked <= seq_t'(MAX_UNACKED));
+      `SAFETY(!a_take || a_unacked < seq_t'(MAX_UNACKED));
 
       // Every DATA flit sent is the new one at N or one of the last MAX_UNACKED
       // before it, and its sequence number matches its payload
       if (ab_send && a_is_data) begin
-        assert (seq_matches(a_tx_hdr.seq, a_tx_tag));
+        `SAFETY(seq_matches(a_tx_hdr.seq, a_tx_tag));
         if (a_take) begin
-          assert (a_tx_tag == sent_tag_q);
+          `SAFETY(a_tx_tag == sent_tag_q);
         end else begin
-          assert (tag_t'(sent_tag_q - a_tx_tag) >= 1);
-          assert (tag_t'(sent_tag_q - a_tx_tag) <= tag_t'(MAX_UNACKED));
+          `SAFETY(tag_t'(sent_tag_q - a_tx_tag) >= 1);
+          `SAFETY(tag_t'(sent_tag_q - a_tx_tag) <= tag_t'(MAX_UNACKED));
         end
       end
 
       // Replay starts: from a NAK's E, or from O on a timeout, and runs on
       // with consecutive sequence numbers
       if (a_nak_replays) begin
-        assert (u_a.replay_start && u_a.replay_from == seq_t'(a_nak_tag));
+        `SAFETY(u_a.replay_start && u_a.replay_from == seq_t'(a_nak_tag));
       end
       if (a_nak_ends) begin
-        assert (!u_a.replay_start && (u_a.replay_stop || !u_a.replay_active_q));
+        `SAFETY(!u_a.replay_start && (u_a.replay_stop || !u_a.replay_active_q));
       end
       if (u_a.replay_start && !a_nak_rcvd) begin
-        assert (u_a.replay_from == u_a.oldest_seq_q);
+        `SAFETY(u_a.replay_from == u_a.oldest_seq_q);
       end
       if (ab_send && a_is_data && !a_take) begin
-        assert (a_tx_tag == replay_next_q);
+        `SAFETY(a_tx_tag == replay_next_q);
       end
 
       // Inductive strengthening: pointers
-      assert (seq_t'(sent_tag_q) == u_a.next_seq_q);
-      assert (seq_t'(delivered_tag_q) == u_b.expected_seq_q);
-      assert (tag_t'(delivered_tag_q - oldest_tag) <= tag_t'(a_unacked));
-      assert (u_a.expected_seq_q == '0);
-      assert (u_b.next_seq_q == '0 && u_b.oldest_seq_q == '0);
-      assert (!u_b.replay_active_q && !u_b.held_valid_q);
+      `SAFETY(seq_t'(sent_tag_q) == u_a.next_seq_q);
+      `SAFETY(seq_t'(delivered_tag_q) == u_b.expected_seq_q);
+      `SAFETY(tag_t'(delivered_tag_q - oldest_tag) <= tag_t'(a_unacked));
+      `SAFETY(u_a.expected_seq_q == '0);
+      `SAFETY(u_b.next_seq_q == '0 && u_b.oldest_seq_q == '0);
+      `SAFETY(!u_b.replay_active_q && !u_b.held_valid_q);
 
       // Inductive strengthening: replay state
-      assert (!u_a.held_valid_q || u_a.replay_active_q);
+      `SAFETY(!u_a.held_valid_q || u_a.replay_active_q);
       if (u_a.replay_active_q) begin
-        assert (int'(read_distance) + int'(u_a.held_valid_q) <= MAX_UNACKED);
-        assert (u_a.held_valid_q || read_distance != '0);
-        assert (replay_next_q == read_tag - tag_t'(u_a.held_valid_q));
+        `SAFETY(int'(read_distance) + int'(u_a.held_valid_q) <= MAX_UNACKED);
+        `SAFETY(u_a.held_valid_q || read_distance != '0);
+        `SAFETY(replay_next_q == read_tag - tag_t'(u_a.held_valid_q));
       end
       if (u_a.held_valid_q) begin
-        assert (is_data(u_a.replay_flit_t3.hdr));
-        assert (seq_matches(u_a.replay_flit_t3.hdr.seq, read_tag - 1'b1));
-        assert (u_a.replay_flit_t3.payload[TAG_LSB+:TAG_BITS] == read_tag - 1'b1);
+        `SAFETY(is_data(u_a.replay_flit_t3.hdr));
+        `SAFETY(seq_matches(u_a.replay_flit_t3.hdr.seq, read_tag - 1'b1));
+        `SAFETY(u_a.replay_flit_t3.payload[TAG_LSB+:TAG_BITS] == read_tag - 1'b1);
       end
 
       // Inductive strengthening: replay buffer holds every flit still in the
@@ -417,37 +421,38 @@ module rty_link_formal
             (u_a.replay_active_q &&
              (distance <= int'(read_distance) + int'(u_a.held_valid_q)));
         if (live) begin
-          assert (is_data(u_a.u_replay_ram.mem_q[INDEX_BITS'(entry_tag)][HDR_BITS-1:0]));
-          assert (seq_matches(
+          `SAFETY(is_data(u_a.u_replay_ram.mem_q[INDEX_BITS'(entry_tag)][HDR_BITS-1:0]));
+          `SAFETY(seq_matches(
               u_a.u_replay_ram.mem_q[INDEX_BITS'(entry_tag)][URA_SEQ_BITS-1:0], entry_tag));
-          assert (u_a.u_replay_ram.mem_q[INDEX_BITS'(entry_tag)][HDR_BITS+TAG_LSB+:TAG_BITS] ==
+          `SAFETY(u_a.u_replay_ram.mem_q[INDEX_BITS'(entry_tag)][HDR_BITS+TAG_LSB+:TAG_BITS] ==
                   entry_tag);
         end
       end
 
       // Inductive strengthening: flits in flight
+      `SAFETY(ab_count_q <= count_t'(CHANNEL_DEPTH) && ba_count_q <= count_t'(CHANNEL_DEPTH));
       for (int unsigned i = 0; i < CHANNEL_DEPTH; i++) begin
         if (count_t'(i) < ab_count_q) begin
           if (is_data(ab_hdr_q[i])) begin
-            assert (seq_matches(ab_hdr_q[i].seq, ab_tag_q[i]));
-            assert (tag_t'(ab_ghost_q[i] - ab_tag_q[i]) >= 1);
-            assert (tag_t'(ab_ghost_q[i] - ab_tag_q[i]) <= tag_t'(MAX_UNACKED));
+            `SAFETY(seq_matches(ab_hdr_q[i].seq, ab_tag_q[i]));
+            `SAFETY(tag_t'(ab_ghost_q[i] - ab_tag_q[i]) >= 1);
+            `SAFETY(tag_t'(ab_ghost_q[i] - ab_tag_q[i]) <= tag_t'(MAX_UNACKED));
           end else begin
-            assert (ab_hdr_q[i].seq == '0 && ab_hdr_q[i].ack == '0);
+            `SAFETY(ab_hdr_q[i].seq == '0 && ab_hdr_q[i].ack == '0);
           end
-          assert (tag_t'(ab_ghost_q[i] - delivered_tag_q) <= tag_t'(sent_tag_q - delivered_tag_q));
+          `SAFETY(tag_t'(ab_ghost_q[i] - delivered_tag_q) <= tag_t'(sent_tag_q - delivered_tag_q));
           if (i > 0) begin
-            assert (tag_t'(ab_ghost_q[i] - delivered_tag_q) >=
+            `SAFETY(tag_t'(ab_ghost_q[i] - delivered_tag_q) >=
                     tag_t'(ab_ghost_q[i-1] - delivered_tag_q));
           end
         end
         if (count_t'(i) < ba_count_q) begin
-          assert (!is_data(ba_hdr_q[i]));
-          assert (seq_matches(ba_hdr_q[i].seq, ba_ghost_q[i]));
-          assert (ba_hdr_q[i].ack == URA_ACK_BITS'(INDEX_BITS'(ba_ghost_q[i])));
-          assert (tag_t'(ba_ghost_q[i] - oldest_tag) <= tag_t'(delivered_tag_q - oldest_tag));
+          `SAFETY(!is_data(ba_hdr_q[i]));
+          `SAFETY(seq_matches(ba_hdr_q[i].seq, ba_ghost_q[i]));
+          `SAFETY(ba_hdr_q[i].ack == URA_ACK_BITS'(INDEX_BITS'(ba_ghost_q[i])));
+          `SAFETY(tag_t'(ba_ghost_q[i] - oldest_tag) <= tag_t'(delivered_tag_q - oldest_tag));
           if (i > 0) begin
-            assert (tag_t'(ba_ghost_q[i] - oldest_tag) >= tag_t'(ba_ghost_q[i-1] - oldest_tag));
+            `SAFETY(tag_t'(ba_ghost_q[i] - oldest_tag) >= tag_t'(ba_ghost_q[i-1] - oldest_tag));
           end
         end
       end
