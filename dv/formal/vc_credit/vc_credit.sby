@@ -1,12 +1,17 @@
+[tasks]
+credit
+service
+
 [options]
 mode prove
-depth 4
+depth 2
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang ura_pkg.sv ura_fifo.sv ura_ram_2p.sv ura_vc_pkg.sv ura_vc_flop_queue.sv ura_vc_ram_queue.sv ura_vc_sched.sv ura_vc.sv vc_credit_formal.sv --top vc_credit_formal
+credit: read_slang ura_pkg.sv ura_fifo.sv ura_ram_2p.sv ura_vc_pkg.sv ura_vc_flop_queue.sv ura_vc_ram_queue.sv ura_vc_sched.sv ura_vc.sv vc_credit_formal.sv --top vc_credit_formal
+service: read_slang ura_pkg.sv ura_fifo.sv ura_ram_2p.sv ura_vc_pkg.sv ura_vc_flop_queue.sv ura_vc_ram_queue.sv ura_vc_sched.sv ura_vc.sv vc_credit_formal.sv --top vc_credit_formal -G GROUP=1
 prep -top vc_credit_formal
 memory_map
 opt -full

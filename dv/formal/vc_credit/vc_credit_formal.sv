@@ -3,7 +3,9 @@ module vc_credit_formal
   import ura_pkg::*;
   import ura_vc_pkg::*;
 #(
-    parameter int unsigned BLOCK_DEPTH = 2
+    parameter int unsigned BLOCK_DEPTH = 2,
+    // Which property group is proven: 0 credit, 1 response service
+    parameter int unsigned GROUP = 0
 ) (
     input logic clk,
     input logic [URA_NUM_CHAN-1:0] a_port_valid,
@@ -332,6 +334,12 @@ module vc_credit_formal
         end
       end
     end
+
+    always_comb begin
+      if (rst_n) begin
+        assert (u_a.g_tx[chan].u_ingress.u_fifo.count_q <= URA_VC_TX_FIFO_DEPTH);
+      end
+    end
   end
 
   // Inductive strengthening: scheduler state at A
@@ -354,9 +362,14 @@ module vc_credit_formal
   // Credit properties
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && GROUP == 0) begin
       // No queue overflow and no refused block
       assert (!b_evt.queue_overflow && !a_evt.credit_overflow);
+
+      // Inductive strengthening: link phases
+      assert (!active || loaded_q);
+      assert (loaded_q || block_count_q == '0);
+      assert (block_count_q <= block_count_t'(BLOCK_DEPTH));
 
       for (int unsigned chan = 0; chan < URA_NUM_CHAN; chan++) begin
         logic [7:0] depth;
@@ -447,10 +460,74 @@ module vc_credit_formal
     end
   end
 
+  // Inductive strengthening: grants the other VCs can still take before a
+  // response grant, from the arbitration state
+  logic [URA_NUM_VC-1:0][5:0] vc_weight;
+  logic [URA_NUM_VC-1:0][5:0] after;
+  logic [URA_NUM_VC-1:0] hold_vc;
+  logic [5:0] last_weight;
+  logic [5:0] last_rest;
+  logic [5:0] other_rest;
+  logic [5:0] request_rest;
+
   always_comb begin
-    if (rst_n) begin
+    for (int unsigned vc = 0; vc < URA_NUM_VC; vc++) begin
+      vc_weight[vc] = (any_weight[4*vc+:4] == '0) ? 6'd1 : 6'(any_weight[4*vc+:4]);
+      hold_vc[vc] = ((u_a.u_sched.hold_grant_q & ura_vc_members(ura_vc_e'(vc))) != '0);
+    end
+    after[URA_VC_REQ] = '0;
+    after[URA_VC_MSG] = vc_weight[URA_VC_REQ];
+    after[URA_VC_STRM] = vc_weight[URA_VC_MSG] + vc_weight[URA_VC_REQ];
+    after[URA_VC_RSP] = vc_weight[URA_VC_STRM] + vc_weight[URA_VC_MSG] + vc_weight[URA_VC_REQ];
+
+    last_weight = '0;
+    other_rest = '0;
+    for (int unsigned vc = 0; vc < URA_NUM_VC; vc++) begin
+      if (u_a.u_sched.last_vc_q[vc]) begin
+        last_weight = vc_weight[vc];
+      end
+    end
+    last_rest = u_a.u_sched.stay_allowed_q ? last_weight - 6'(u_a.u_sched.burst_count_q) : '0;
+
+    if (u_a.u_sched.hold_q && !u_a.u_sched.hold_stay_q) begin
+      for (int unsigned vc = 0; vc < URA_NUM_VC; vc++) begin
+        if (hold_vc[vc] && vc != URA_VC_RSP) begin
+          other_rest = vc_weight[vc] + after[vc];
+        end
+      end
+      request_rest = hold_vc[URA_VC_RSP] ? '0 : vc_weight[URA_VC_REQ];
+    end else if (u_a.u_sched.last_vc_q[URA_VC_RSP]) begin
+      other_rest = u_a.u_sched.stay_allowed_q ? '0 : after[URA_VC_RSP];
+      request_rest = u_a.u_sched.stay_allowed_q ? '0 : vc_weight[URA_VC_REQ];
+    end else begin
+      for (int unsigned vc = 0; vc < URA_NUM_VC; vc++) begin
+        if (u_a.u_sched.last_vc_q[vc]) begin
+          other_rest = last_rest + after[vc];
+        end
+      end
+      request_rest = u_a.u_sched.last_vc_q[URA_VC_REQ] ? last_rest : vc_weight[URA_VC_REQ];
+    end
+  end
+
+  always_comb begin
+    if (rst_n && GROUP == 1) begin
       assert (request_grants_q <= request_weight);
       assert (other_grants_q <= other_weight);
+
+      // Inductive strengthening
+      if (u_a.u_sched.burst_count_q == '0) begin
+        assert (!u_a.u_sched.stay_allowed_q);
+      end else begin
+        assert (6'(u_a.u_sched.burst_count_q) <= last_weight);
+        assert (u_a.u_sched.stay_allowed_q == (6'(u_a.u_sched.burst_count_q) < last_weight));
+      end
+      if (u_a.u_sched.hold_q && u_a.u_sched.hold_stay_q) begin
+        assert (hold_vc == u_a.u_sched.last_vc_q && u_a.u_sched.stay_allowed_q);
+      end
+      if (response_ready) begin
+        assert (request_grants_q + request_rest <= request_weight);
+        assert (other_grants_q + other_rest <= other_weight);
+      end
     end
   end
 
