@@ -346,4 +346,7 @@ flits it has taken). For every flit that leaves it the testbench
 checks that the block and the count of new DATA flits the sender used are the
 ones the wire has seen. ``dv/sva/ura_rty_checker.sv`` holds the window,
 pointer, accept, handshake, single-port, replay state and first-block
-assertions. Seeds 1 and 2 were run on this version and pass.
+assertions, and the unit-level part of the formal retry proof: every DATA
+flit sent lies in the window, a replay starts at a NAK's E or at O and
+counts up from there, and only flit E is accepted. The formal proofs are
+described in the verification notes. Seeds 1 and 2 were run on this version and pass.

@@ -190,6 +190,10 @@ port handshakes                  transmit inputs and receive outputs stable
 queue overflow                   no write into a full receive queue
 per-channel order                dispatched and delivered records match
                                  shadow queues of what was accepted
+response service                 while a response channel is eligible, at most
+                                 the request weight in request grants and the
+                                 request, stream and message weights together
+                                 in other grants before a response grant
 ===============================  ============================================
 
 The unit testbench drives random records on all seven channels with random

@@ -624,7 +624,10 @@ to the simulator arguments.
      - credit conservation per channel against the peer depth loaded at
        CONFIG, no dispatch without credit or while the link is down, an offer
        withdrawn only at DOWN or CONFIG, no write to a full receive queue,
-       and per-channel order in both directions against shadow queues
+       per-channel order in both directions against shadow queues, and
+       while a response channel is eligible at most the request weight in
+       request grants and at most the request, stream and message weights
+       together in other grants before a response grant
    * - ``ura_fmt_checker``
      - ``ura_fmt``
      - at most two records in flight and one slot per program, one-word
@@ -637,8 +640,10 @@ to the simulator arguments.
      - at most 63 flits unacknowledged, the oldest pointer never past the
        next sequence number, the expected sequence number stepping only on an
        accepted flit, no write to the parser without room, a take only while
-       the lanes unit is ready, one port of the replay buffer per cycle, and
-       the replay state rules
+       the lanes unit is ready, one port of the replay buffer per cycle, the
+       replay state rules, every DATA flit sent inside the window, a replay
+       that starts at a NAK's E or, on a timeout, at O and counts up from
+       there, and an accept only of flit E
    * - ``ura_lan_checker``
      - ``ura_lan``
      - legal link state steps and status flags, the restart pulse only in
@@ -894,3 +899,139 @@ collects. A test that fails and is not yet fixed stays in the list and gets a
 line in ``dv/tests/known_issues.list`` (the test name, the seed, ``dense``
 if only the dense build fails, and the reason), so the regression reports it
 as known without failing.
+
+Formal proofs
+-------------
+
+Retry and credits
+~~~~~~~~~~~~~~~~~
+
+Two SymbiYosys proofs cover the retry protocol and the credit loop. Each sits
+in its own folder under ``dv/formal`` with a ``.sby`` file and a harness, and
+``sby -f <name>.sby`` runs every task of it. Yosys reads the harness through
+``read_slang``, which takes only immediate assertions, so the harness states
+each property as an immediate assertion. The retry and scheduler checkers in
+``dv/sva`` carry the unit-level part of the same properties as concurrent
+SVA for the simulations.
+
+The retry proof (``dv/formal/rty_link``) puts two retry units back to back.
+They run at a reduced size: 3-bit sequence numbers and a replay buffer of 4
+entries, so at most 3 flits are unacknowledged. These sizes keep the three
+relations listed in the retry notes (the window is one less than the ACK
+modulus, the buffer has as many entries as the ACK modulus, and twice the
+window fits in the sequence space), which is what the rules depend on. Unit A
+sends DATA and DATA_CREDIT flits, and unit B returns NULL and NAK flits only.
+Each direction is an in-order queue of two flits. A flit may be lost when it
+enters, is marked bad when it leaves (a bad flit carries arbitrary bits) and
+may wait any number of cycles. The lanes take flits at random, B's parser has
+room at random, and the formatter offers flits at random and holds an offer
+until it is taken. In the safety task ``ACK_TIMEOUT``, ``NAK_TIMEOUT`` and
+``CREDIT_INTERVAL`` are symbolic constants, so every value, 0 included, is
+covered. Payload byte 7 of every flit carries a tag, the count of flits A has
+taken mod 256, so order and exactly-once delivery are checked with one
+counter on each side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - property
+     - statement
+   * - delivery
+     - the k-th flit B accepts carries tag k, so flits arrive in order,
+       none twice and none skipped
+   * - window
+     - at most 3 flits are unacknowledged, and new data is taken only below 3
+   * - sent flits
+     - every DATA flit sent is new flit N or one of the 3 below it, and its
+       sequence number matches its tag
+   * - NAK replay
+     - a good NAK whose E lies in ``[O, N)`` starts a replay at E in the
+       same cycle, and a NAK naming N starts none
+   * - timeout replay
+     - a replay started without a NAK starts at O
+   * - replay order
+     - the first replayed flit after a start carries the start's sequence
+       number and the following ones count up from it
+   * - progress
+     - once the channel stops failing, B accepts a flit within 20 cycles
+       whenever A holds one that B has not accepted, and a formatter offer is
+       taken within 20 cycles
+
+The safety task (``prove``) is a k-induction of depth 4 and passes in about
+10 seconds. It needs strengthening invariants, which are asserted and proven
+with the rest: the tags agree with N and E, E lies in ``[O, N]``, every flit
+in flight carries the tag count at its send (within the window for DATA and
+ordered along each queue), every replay buffer entry in the window or still
+to be replayed holds its own flit, and the held replay flit is the one just
+below the read pointer. The progress task (``progress``) fixes
+``ACK_TIMEOUT`` at 6 and ``NAK_TIMEOUT`` at 3. After the channel turns calm,
+no flit is lost or bad, each flit leaves its queue in the next cycle, the
+lanes are always ready and B's parser always has room. The task takes the
+safety properties as assumptions, since the safety task proves them, and
+closes by k-induction of depth 22 in about a minute. The bound of 20 cycles is
+a proven bound, not the smallest one. A bound of 12 was not inductive at depth
+14 and was not pursued.
+
+The retry proof leaves out recovery and link DOWN (``lan_rty_peer_valid`` and
+``lan_all_down`` stay low), DATA from B to A (so duplicates and gaps are
+judged at B only), the FEC payload mask, the contents of credit blocks, the
+full sizes, which rest on the three relations, and channels deeper than two
+flits. The progress bound holds for the two fixed timeouts and the calm
+channel above and says nothing about other values. By reasoning alone, a
+``NAK_TIMEOUT`` of 1 or 2 cycles on a short link could repeat a NAK, and so
+restart the replay, before the first replayed flit goes out. That case was
+not run.
+
+The credit proof (``dv/formal/vc_credit``) connects two scheduler and credit
+units at the full default sizes (queue depths of 16 and 64, 8-bit counts).
+Unit A sends records and unit B receives them. The record path from A's
+dispatch to B's parser is a count per channel, and any channel that holds a
+record may deliver next, which covers every order the real link can give.
+Credit blocks carry B's freed counts back through an in-order queue of two
+blocks that may lose or delay them. The link goes DOWN and through the CONFIG
+of a fresh start at any time, and the VC weights are symbolic constants. Task
+``credit`` proves, for every channel, that A's credit plus the records in
+flight plus the records in B's queue plus the records B has freed but A has
+not yet credited equals B's queue depth, that no record is written into a
+full receive queue, and that ``queue_overflow`` and ``credit_overflow`` never
+pulse. Task ``service`` proves that while a response channel holds a record
+and a credit, the request VC takes at most its weight (0 counts as 1) in
+grants, and all other VCs together at most the sum of the request, stream and
+message weights, before a response channel is granted. Both count grants, not
+cycles, because the formatter can hold the scheduler back for any time.
+
+Neither task of the credit proof has closed, so both count as failures. The
+``credit`` task passes its base case, and its induction step (depth 2, yices)
+was still running after about six minutes when it was stopped. The
+``service`` task did not get past model generation within its 15-minute
+limit on a heavily loaded machine, so it has no result at all. The harness
+holds the strengthening invariants found so far: queue occupancy against
+pointers, the one-hot arbitration state, a held grant that stays eligible,
+ingress FIFO counts, link phases, ordered blocks and the grants left to the
+other VCs. Both tasks need more work: a proof per channel, or fewer
+channels, would make the induction step smaller.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - sizes
+     - method
+     - result
+   * - ``rty_link.sby prove``
+     - 3-bit sequence, 4 entries, 2-flit channels
+     - k-induction, depth 4
+     - pass
+   * - ``rty_link.sby progress``
+     - as above, timeouts 6 and 3
+     - k-induction, depth 22, safety assumed
+     - pass
+   * - ``vc_credit.sby credit``
+     - default depths
+     - k-induction, depth 2
+     - undecided, stopped after about six minutes
+   * - ``vc_credit.sby service``
+     - default depths
+     - k-induction, depth 2
+     - no result, model generation timed out

@@ -61,7 +61,10 @@ module ura_vc_checker
     input ura_vc_count_t [URA_NUM_CHAN-1:0] peer_freed_q,
     input ura_vc_count_t [URA_NUM_CHAN-1:0] credit_count_q,
     input logic [URA_NUM_CHAN-1:0] rx_write_r6,
-    input logic [URA_NUM_CHAN-1:0] rx_in_ready_r6
+    input logic [URA_NUM_CHAN-1:0] rx_in_ready_r6,
+    input logic [URA_NUM_CHAN-1:0] tx_eligible_t1,
+    input logic [URA_NUM_CHAN-1:0] tx_grant_t1,
+    input ura_csr_cfg_t csr_all_cfg
 );
 
   typedef logic [URA_NUM_CHAN-1:0] chan_mask_t;
@@ -190,6 +193,61 @@ module ura_vc_checker
     rx_out_image_q  <= rx_out_image;
   end
 
+  // Response service. While a response channel holds a record and a credit,
+  // the request VC takes at most its weight in grants (0 counts as 1), and the
+  // other VCs together at most the sum of their weights, before a response
+  // is granted. A weight change restarts the count and skips the check in
+  // its cycle, because a run under way finishes under its old flag.
+  localparam chan_mask_t ReqMask = ura_vc_members(URA_VC_REQ);
+  localparam chan_mask_t RspMask = ura_vc_members(URA_VC_RSP);
+
+  logic response_ready;
+  logic response_granted;
+  logic request_granted;
+  logic dispatched;
+  logic [5:0] request_weight;
+  logic [5:0] other_weight;
+  logic [5:0] request_grants_q;
+  logic [5:0] other_grants_q;
+  logic [URA_NUM_VC-1:0][3:0] weight_q;
+
+  function automatic logic [5:0] weight_of(logic [3:0] weight);
+    return (weight == '0) ? 6'd1 : 6'(weight);
+  endfunction
+
+  assign dispatched = vc_fmt_valid_t1 && fmt_vc_ready_t1;
+  assign response_ready = !lan_all_down && !lan_vc_peer_valid && ((tx_eligible_t1 & RspMask) != '0);
+  assign response_granted = dispatched && ((tx_grant_t1 & RspMask) != '0);
+  assign request_granted = dispatched && ((tx_grant_t1 & ReqMask) != '0);
+  assign request_weight = weight_of(csr_all_cfg.vc_weight[URA_VC_REQ]);
+  assign other_weight = request_weight + weight_of(csr_all_cfg.vc_weight[URA_VC_STRM]) +
+      weight_of(csr_all_cfg.vc_weight[URA_VC_MSG]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_grants_q <= '0;
+      other_grants_q <= '0;
+      weight_q <= '0;
+    end else begin
+      weight_q <= csr_all_cfg.vc_weight;
+      if (!response_ready || response_granted || csr_all_cfg.vc_weight != weight_q) begin
+        request_grants_q <= '0;
+        other_grants_q <= '0;
+      end else begin
+        request_grants_q <= request_grants_q + 6'(request_granted);
+        other_grants_q <= other_grants_q + 6'(dispatched);
+      end
+    end
+  end
+
+  a_request_run_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_all_cfg.vc_weight == weight_q |-> request_grants_q <= request_weight);
+
+  a_response_wait_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_all_cfg.vc_weight == weight_q |-> other_grants_q <= other_weight);
+
   // Dispatch handshake. An offer may be withdrawn only at link down or CONFIG.
   a_dispatch_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -304,5 +362,8 @@ bind ura_vc ura_vc_checker u_vc_checker (
     .peer_freed_q(peer_freed_q),
     .credit_count_q(credit_count_q),
     .rx_write_r6(rx_write_r6),
-    .rx_in_ready_r6(rx_in_ready_r6)
+    .rx_in_ready_r6(rx_in_ready_r6),
+    .tx_eligible_t1(tx_eligible_t1),
+    .tx_grant_t1(tx_grant_t1),
+    .csr_all_cfg(csr_all_cfg)
 );
