@@ -926,8 +926,11 @@ enters, is marked bad when it leaves (a bad flit carries arbitrary bits) and
 may wait any number of cycles. The lanes take flits at random, B's parser has
 room at random, and the formatter offers flits at random and holds an offer
 until it is taken. In the safety task ``ACK_TIMEOUT``, ``NAK_TIMEOUT`` and
-``CREDIT_INTERVAL`` are symbolic constants, so every value, 0 included, is
-covered. Payload byte 7 of every flit carries a tag, the count of flits A has
+``CREDIT_INTERVAL`` are free inputs held stable from the first cycle on, so
+every value, 0 included, is covered. Note that a harness register that only
+holds its value is not a symbolic constant here: Yosys turns it into an
+undefined constant and folds the logic it feeds, which had removed the ACK
+timer from an earlier version of this proof. Payload byte 7 of every flit carries a tag, the count of flits A has
 taken mod 256, so order and exactly-once delivery are checked with one
 counter on each side.
 
@@ -959,7 +962,12 @@ counter on each side.
        taken within 20 cycles
 
 The safety task (``prove``) is a k-induction of depth 4 and passes in about
-10 seconds. It needs strengthening invariants, which are asserted and proven
+10 seconds. The ``reach`` task (cover, depth 20) shows that the proof is not
+vacuous: a bad flit at B, a lost flit, a full channel, a pending NAK at B,
+replays started by a NAK and by the ACK timer, a replayed flit on the wire
+and a third delivery are all reached. As a check of the harness, a copy of
+the retry unit that also accepts flit E-1 fails the delivery property at
+step 6 of a bounded run (the copy is not kept). It needs strengthening invariants, which are asserted and proven
 with the rest: the tags agree with N and E, E lies in ``[O, N]``, every flit
 in flight carries the tag count at its send (within the window for DATA and
 ordered along each queue), every replay buffer entry in the window or still
@@ -1027,6 +1035,10 @@ channels, would make the induction step smaller.
      - as above, timeouts 6 and 3
      - k-induction, depth 22, safety assumed
      - pass
+   * - ``rty_link.sby reach``
+     - as above
+     - cover, depth 20
+     - pass, every cover reached
    * - ``vc_credit.sby credit``
      - default depths
      - k-induction, depth 2

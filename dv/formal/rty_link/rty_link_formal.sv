@@ -14,7 +14,9 @@ module rty_link_formal
     parameter int unsigned ACK_TIMEOUT = 12,
     parameter int unsigned NAK_TIMEOUT = 6,
     parameter int unsigned DELIVERY_BOUND = 24,
-    parameter int unsigned TAKE_BOUND = 24
+    parameter int unsigned TAKE_BOUND = 24,
+    // Cover run: every fault and every replay cause is reachable
+    parameter bit COVER = 1'b0
 ) (
     input logic clk,
     input logic a_fmt_valid,
@@ -30,7 +32,10 @@ module rty_link_formal
     input logic ba_pop,
     input logic ba_corrupt,
     input ura_flit_t junk_flit,
-    input logic calm_start
+    input logic calm_start,
+    input logic [15:0] any_ack_timeout,
+    input logic [15:0] any_nak_timeout,
+    input logic [4:0] any_credit_interval
 );
 
   localparam int unsigned INDEX_BITS = $clog2(REPLAY_DEPTH);
@@ -54,17 +59,25 @@ module rty_link_formal
   initial rst_n = 1'b0;
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Configuration. A register with no reset that holds its value starts
-  // anywhere and keeps it, which is how we get symbolic constants here.
-  logic [15:0] any_ack_timeout;
-  logic [15:0] any_nak_timeout;
-  logic [4:0] any_credit_interval;
+  // Configuration: free inputs held stable from the first cycle on, so every
+  // value is covered, 0 included
+  logic [15:0] any_ack_timeout_q;
+  logic [15:0] any_nak_timeout_q;
+  logic [4:0] any_credit_interval_q;
   ura_csr_cfg_t cfg;
 
   always_ff @(posedge clk) begin
-    any_ack_timeout <= any_ack_timeout;
-    any_nak_timeout <= any_nak_timeout;
-    any_credit_interval <= any_credit_interval;
+    any_ack_timeout_q <= any_ack_timeout;
+    any_nak_timeout_q <= any_nak_timeout;
+    any_credit_interval_q <= any_credit_interval;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (any_ack_timeout == any_ack_timeout_q);
+      assume (any_nak_timeout == any_nak_timeout_q);
+      assume (any_credit_interval == any_credit_interval_q);
+    end
   end
 
   always_comb begin
@@ -74,16 +87,20 @@ module rty_link_formal
     cfg.credit_interval = any_credit_interval;
   end
 
-  // Calm phase
+  // Calm phase. The flag is gated with PROGRESS outside the flop, because a
+  // flop that only holds its value is optimized into a free constant.
   logic calm_q;
+  logic calm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       calm_q <= 1'b0;
-    end else if (PROGRESS && calm_start) begin
+    end else if (calm_start) begin
       calm_q <= 1'b1;
     end
   end
+
+  assign calm = PROGRESS && calm_q;
 
   // ---------------------------------------------------------------------------
   // Units
@@ -130,7 +147,7 @@ module rty_link_formal
       .rty_prs_valid_r4(a_prs_valid),
       .rty_prs_payload_r4(a_prs_payload),
       .rty_prs_credit_r4(),
-      .prs_rty_room_r4(a_prs_room || calm_q),
+      .prs_rty_room_r4(a_prs_room || calm),
       .rty_vc_credit_valid_r4(),
       .rty_vc_credit_blk_r4(),
       .vc_rty_freed('0),
@@ -166,7 +183,7 @@ module rty_link_formal
       .rty_prs_valid_r4(b_prs_valid),
       .rty_prs_payload_r4(b_prs_payload),
       .rty_prs_credit_r4(),
-      .prs_rty_room_r4(b_prs_room || calm_q),
+      .prs_rty_room_r4(b_prs_room || calm),
       .rty_vc_credit_valid_r4(),
       .rty_vc_credit_blk_r4(),
       .vc_rty_freed('0),
@@ -243,19 +260,19 @@ module rty_link_formal
   assign b_tx_hdr = b_tx_flit[HDR_BITS-1:0];
   assign a_tx_ghost = sent_tag_q + tag_t'(a_take);
 
-  assign a_ready = (a_lan_ready || calm_q) && (ab_count_q != count_t'(CHANNEL_DEPTH));
-  assign b_ready = (b_lan_ready || calm_q) && (ba_count_q != count_t'(CHANNEL_DEPTH));
+  assign a_ready = (a_lan_ready || calm) && (ab_count_q != count_t'(CHANNEL_DEPTH));
+  assign b_ready = (b_lan_ready || calm) && (ba_count_q != count_t'(CHANNEL_DEPTH));
   assign ab_send = a_ready;
   assign ba_send = b_ready;
-  assign ab_push = ab_send && !(ab_drop && !calm_q);
-  assign ba_push = ba_send && !(ba_drop && !calm_q);
-  assign ab_pull = (ab_pop || calm_q) && (ab_count_q != '0);
-  assign ba_pull = (ba_pop || calm_q) && (ba_count_q != '0);
+  assign ab_push = ab_send && !(ab_drop && !calm);
+  assign ba_push = ba_send && !(ba_drop && !calm);
+  assign ab_pull = (ab_pop || calm) && (ab_count_q != '0);
+  assign ba_pull = (ba_pop || calm) && (ba_count_q != '0);
 
   assign b_rx_valid = ab_pull;
-  assign b_rx_ok = !(ab_corrupt && !calm_q);
+  assign b_rx_ok = !(ab_corrupt && !calm);
   assign a_rx_valid = ba_pull;
-  assign a_rx_ok = !(ba_corrupt && !calm_q);
+  assign a_rx_ok = !(ba_corrupt && !calm);
 
   always_comb begin
     b_rx_flit = '0;
@@ -459,6 +476,20 @@ module rty_link_formal
     end
   end
 
+  // Reachability
+  always_comb begin
+    if (rst_n && COVER) begin
+      cover (b_rx_valid && !b_rx_ok);
+      cover (ab_send && !ab_push);
+      cover (ab_count_q == count_t'(CHANNEL_DEPTH));
+      cover (u_b.nak_pending_q);
+      cover (u_a.replay_start && a_nak_rcvd);
+      cover (u_a.replay_start && !a_nak_rcvd);
+      cover (ab_send && a_is_data && !a_take);
+      cover (b_prs_valid && delivered_tag_q == 8'd2);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Progress once the channel stops failing
 
@@ -470,12 +501,12 @@ module rty_link_formal
       delivery_wait_q <= '0;
       take_wait_q <= '0;
     end else begin
-      if (!calm_q || b_prs_valid || delivered_tag_q == sent_tag_q) begin
+      if (!calm || b_prs_valid || delivered_tag_q == sent_tag_q) begin
         delivery_wait_q <= '0;
       end else if (delivery_wait_q != '1) begin
         delivery_wait_q <= delivery_wait_q + 1'b1;
       end
-      if (!calm_q || a_take || !a_fmt_valid) begin
+      if (!calm || a_take || !a_fmt_valid) begin
         take_wait_q <= '0;
       end else if (take_wait_q != '1) begin
         take_wait_q <= take_wait_q + 1'b1;

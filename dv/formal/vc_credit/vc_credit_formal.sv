@@ -17,7 +17,8 @@ module vc_credit_formal
     input logic block_drop,
     input logic block_pop,
     input logic link_up,
-    input logic link_down
+    input logic link_down,
+    input logic [4*URA_NUM_VC-1:0] any_weight
 );
 
   localparam int unsigned BLOCK_COUNT_BITS = $clog2(BLOCK_DEPTH + 1);
@@ -32,12 +33,17 @@ module vc_credit_formal
   initial rst_n = 1'b0;
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Weights are symbolic and fixed for the run: a register with no reset
-  // that holds its value
-  logic [4*URA_NUM_VC-1:0] any_weight;
+  // Weights are free inputs held stable from the first cycle on
+  logic [4*URA_NUM_VC-1:0] any_weight_q;
   ura_csr_cfg_t cfg;
 
-  always_ff @(posedge clk) any_weight <= any_weight;
+  always_ff @(posedge clk) any_weight_q <= any_weight;
+
+  always_comb begin
+    if (rst_n) begin
+      assume (any_weight == any_weight_q);
+    end
+  end
 
   always_comb begin
     cfg = '0;
