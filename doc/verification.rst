@@ -1011,9 +1011,11 @@ cycles, because the formatter can hold the scheduler back for any time.
 
 Neither task of the credit proof has closed, so both count as failures. The
 ``credit`` task passes its base case, and its induction step (depth 2, yices)
-was still running after about six minutes when it was stopped. The
-``service`` task did not get past model generation within its 15-minute
-limit on a heavily loaded machine, so it has no result at all. The harness
+was still running after several minutes when it was stopped. The
+``service`` task also asserts the credit properties, because without them
+the induction step finds a credit count that wraps and drops a held
+channel's credit. In that form it was not run to an end, so it has no
+result. The harness
 holds the strengthening invariants found so far: queue occupancy against
 pointers, the one-hot arbitration state, a held grant that stays eligible,
 ingress FIFO counts, link phases, ordered blocks and the grants left to the
@@ -1042,8 +1044,8 @@ channels, would make the induction step smaller.
    * - ``vc_credit.sby credit``
      - default depths
      - k-induction, depth 2
-     - undecided, stopped after about six minutes
+     - undecided, induction step stopped unfinished
    * - ``vc_credit.sby service``
      - default depths
      - k-induction, depth 2
-     - no result, model generation timed out
+     - not run in its final form

@@ -4,7 +4,8 @@ module vc_credit_formal
   import ura_vc_pkg::*;
 #(
     parameter int unsigned BLOCK_DEPTH = 2,
-    // Which property group is proven: 0 credit, 1 response service
+    // Property groups: 0 credit, 1 credit and response service. The service
+    // proof needs the credit invariants, so it never runs without them.
     parameter int unsigned GROUP = 0
 ) (
     input logic clk,
@@ -368,7 +369,7 @@ module vc_credit_formal
   // Credit properties
 
   always_comb begin
-    if (rst_n && GROUP == 0) begin
+    if (rst_n) begin
       // No queue overflow and no refused block
       assert (!b_evt.queue_overflow && !a_evt.credit_overflow);
 
