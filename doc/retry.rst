@@ -369,8 +369,11 @@ flits it has taken). For every flit that leaves it the testbench
 checks that the block and the count of new DATA flits the sender used are the
 ones the wire has seen. ``dv/sva/ura_rty_checker.sv`` holds the window,
 pointer, accept, handshake, single-port, replay state, first-block and idle
-NULL assertions, and asserts that both timers are zero and the ACK timer
-cannot expire in the cycle after any cycle outside ACTIVE. Seeds 1 and 2 were run on this version and pass.
+NULL assertions, and the unit-level part of the formal retry proof: every DATA
+flit sent lies in the window, a replay starts at a NAK's E or at O and counts
+up from there, and only flit E is accepted. It also asserts that both timers
+are zero and the ACK timer cannot expire in the cycle after any cycle outside
+ACTIVE. The formal proofs are described in the verification notes.
 
 At the top level, ``recovery_one_replay`` has side B ask for a recovery
 while side A streams read data to it, with ``MARKER_INTERVAL`` at 16, so that
