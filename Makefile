@@ -25,7 +25,15 @@ VL_BASE := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initi
 VL_SIM := $(VL_BASE) -CFLAGS "$(OPT_CFLAGS)"
 VL_UNIT := $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)"
 
-.PHONY: all lint elab test test-one regress units unit synth model mutants mutants-draw clean
+# Coverage. The default top-level build and the unit testbenches count lines,
+# branches and cover points, and every run writes its own data file, so the
+# regression runs once for both test and coverage. The dense build stays plain.
+COVERAGE ?= 1
+COV_DIR := $(BUILD)/coverage
+VL_COV := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/data/$(1).dat)
+
+.PHONY: all lint elab test test-one regress units unit coverage synth model mutants mutants-draw clean
 
 all: lint test elab
 
@@ -46,7 +54,7 @@ TB_DEPS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv dv/sva/*.sv dv/tb/*)
 
 $(BUILD)/tb/Vtb_top: $(TB_DEPS)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/tb --top-module tb_top -o Vtb_top \
+	$(VERILATOR) $(VL_SIM) $(VL_COV) --Mdir $(BUILD)/tb --top-module tb_top -o Vtb_top \
 		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || (tail -40 $(BUILD)/tb/build.log; exit 1)
 
 $(BUILD)/tb_dense/Vtb_top: $(TB_DEPS)
@@ -65,23 +73,34 @@ endif
 TB_DIR := $(if $(filter dense,$(FORMAT)),tb_dense,tb)
 
 test-one: $(BUILD)/$(TB_DIR)/Vtb_top
-	$(BUILD)/$(TB_DIR)/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+	mkdir -p $(COV_DIR)/data
+	$(BUILD)/$(TB_DIR)/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+		$(if $(filter tb,$(TB_DIR)),$(call cov_file,$(TEST)_$(SEED)))
 
 regress: $(BUILD)/tb/Vtb_top $(BUILD)/tb_dense/Vtb_top units
 	$(PYTHON) dv/run_regress.py --bin $(BUILD)/tb/Vtb_top --dense-bin $(BUILD)/tb_dense/Vtb_top \
 		--list dv/tests/regress.list \
-		--units "$(UNITS)" --build $(BUILD)
+		--units "$(UNITS)" --build $(BUILD) $(if $(filter 1,$(COVERAGE)),--coverage $(COV_DIR)/data)
 
 # Unit testbenches: dv/unit/<unit>/tb.f with top module tb_<unit>
 units: $(addprefix unit-build-,$(UNITS))
 
 unit-build-%:
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VL_UNIT) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
+	$(VERILATOR) $(VL_UNIT) $(VL_COV) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
 		-f dv/unit/$*/tb.f > $(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 
 unit: unit-build-$(UNIT)
-	$(BUILD)/unit/$(UNIT)/Vtb_$(UNIT) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+	mkdir -p $(COV_DIR)/data
+	$(BUILD)/unit/$(UNIT)/Vtb_$(UNIT) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+		$(call cov_file,unit_$(UNIT)_$(SEED))
+
+# Coverage report of what the last test runs wrote; runs the regression when
+# there is no data
+coverage:
+	@if ! ls $(COV_DIR)/data/*.dat > /dev/null 2>&1; then $(MAKE) test; fi
+	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/data --out $(COV_DIR) \
+		--exclusions dv/coverage/exclusions.txt --cover-list dv/coverage/cover_points.txt --target 90
 
 # Synthesis and timing on IHP SG13G2, outside CI
 synth:

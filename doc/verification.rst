@@ -894,3 +894,132 @@ collects. A test that fails and is not yet fixed stays in the list and gets a
 line in ``dv/tests/known_issues.list`` (the test name, the seed, ``dense``
 if only the dense build fails, and the reason), so the regression reports it
 as known without failing.
+
+Coverage
+--------
+
+Code coverage and the cover points of the test plan are collected in the same
+runs as the tests, so the regression runs once for both. The default
+top-level build and every unit testbench are built with Verilator's
+``--coverage-line`` and ``--coverage-user``. Line coverage counts statement
+blocks, and it also counts both arms of every ``if`` and every ``case`` item,
+which we report as branches. Every run writes its own data file into
+``build/coverage/data`` (named after the test and seed, or ``unit_<unit>`` and
+the seed). A whole ``make test`` clears the folder first, and a single
+``make test TEST=...`` or ``make unit UNIT=...`` adds or replaces its own
+file. The dense build is not instrumented, because it runs the same tests on
+the same RTL with other ROM contents and table entries.
+
+``make coverage`` merges the files with ``verilator_coverage --write``,
+writes annotated sources to ``build/coverage/annotate`` and the report to
+``build/coverage/report.txt``, and lists every code point never hit in
+``build/coverage/missed.txt``. When the data folder is empty it runs
+``make test`` first. Only files under ``rtl/`` count. A point in a module that
+is instantiated more than once, or that runs in a unit testbench and at the
+top level, counts as hit when any instance hits it. Files directly in
+``rtl/`` are reported as ``top``.
+
+The target is 90% of the line points and 90% of the branch points, per unit
+folder and in total. ``make coverage`` fails when a figure is under target,
+when a cover point of ``dv/coverage/cover_points.txt`` was never hit or has no
+data, when a cover point in the data is missing from that list, when a line of
+the data or of the exclusion file cannot be parsed, when an exclusion matches
+no point, and when a unit has no data.
+
+Instrumentation costs simulation time. Started together on the same machine
+under the same load, seed 1 of each test took the following wall-clock time.
+
+.. COVERAGE-SLOWDOWN-TABLE
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, as the
+file, a line or a range of lines, the point type (``line``, ``branch`` or
+``all``) and the reason. An exclusion is allowed only where no legal test can
+reach the code, for example the default arm of a case that names every value,
+or a branch that only a reset reaches. A figure under target is never a
+reason. Code that can be reached gets a test, and code that is dead is
+reported to the designer of the unit to be removed.
+
+Cover points
+~~~~~~~~~~~~
+
+Cover points on signals inside a unit are written in the unit's bound
+checker in ``dv/sva``, so they count in the unit testbench as well as at the
+top level. Those that need both adapters or the channel settings are in
+``dv/tb/ura_tb_cover.sv``, which is bound into ``tb_top`` once per side.
+Covergroups use plain crosses only, because Verilator ignores ``binsof``.
+A covergroup name stands for all its bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 50
+
+   * - cover point
+     - placed in
+     - event
+   * - ``cg_flit_sent``, ``cg_flit_received``
+     - ``ura_tb_cover``
+     - NULL, DATA, DATA_CREDIT and NAK flits sent by the retry unit and
+       received good by it, on each side
+   * - ``cg_link_mode``
+     - ``ura_tb_cover``
+     - DATA flits sent at 16, 8 and 4 lanes with FEC on and off, at 2.048 and
+       0.512 Gb/s per lane (the channel's ready divider 1 and 4), crossed
+   * - ``ura_tb_cover.c_replay_restart_8_lanes``
+     - ``ura_tb_cover``
+     - the link leaves ACTIVE for RECOVERY while the side replays, and its
+       next replay starts in ACTIVE at 8 lanes
+   * - ``ura_rty_checker.c_nak_oldest_wrap_full``
+     - ``ura_rty_checker``
+     - a NAK that names the oldest unacknowledged flit with 63 unacknowledged
+       and the window wrapping past 255
+   * - ``ura_itg_checker.c_s0_nonzero_s1_zero``
+     - ``ura_itg_checker``
+     - a way with S0 nonzero and S1 zero, FEC on
+   * - ``ura_itg_checker.c_k_beyond_way``
+     - ``ura_itg_checker``
+     - both syndromes nonzero and k = log S1 - log S0 mod 255 at or past the
+       way's symbol count, FEC on
+   * - ``ura_itg_checker.c_composite_a_zero``, ``c_composite_b_zero``
+     - ``ura_itg_checker``
+     - a nonzero syndrome whose composite pair a + alpha*b has a = 0, and one
+       with b = 0
+   * - ``ura_fmt_checker.c_insert_crosses_flit``
+     - ``ura_fmt_checker``
+     - an insert whose bits lie on both sides of the flit boundary of a
+       straddling slot
+   * - ``cg_fmt_slot_offset``
+     - ``ura_fmt_checker``
+     - slot types 1 to 13 placed first in a flit, in the middle, ending
+       exactly at the flit end, and straddling into the next flit, crossed
+   * - ``cg_fmt_credit_place``
+     - ``ura_fmt_checker``
+     - a credit block placed at the start of a fresh flit, in the flit the
+       slot opens, in the gap of a straddling slot, before a slot moved to
+       the next flit, or left for a later slot
+   * - ``cg_prs_entry``
+     - ``ura_prs_checker``
+     - slots taken with each table entry, parser state 0 and 1 crossed with
+       slot types 1 to 13
+   * - ``ura_lan_checker.c_repair_one_spare``, ``c_repair_two_spares``
+     - ``ura_lan_checker``
+     - ACTIVE at 16 lanes with one spare in the transmit map, and with both
+   * - ``ura_lan_checker.c_down_request``, ``c_down_protocol_error``, ``c_down_train_timeout``, ``c_down_fec_mismatch``, ``c_down_fec_change``, ``c_down_too_few_lanes``, ``c_down_peer_notice``, ``c_down_link_lost``
+     - ``ura_lan_checker``
+     - each cause of a step to DOWN: firmware request, protocol error,
+       training timeout, FEC mode mismatch in CONFIG, link-up with another
+       FEC mode, fewer than 4 good lanes, the peer's notice while training,
+       and markers lost in ACTIVE
+   * - ``cg_error_counter``
+     - ``ura_ports_checker``
+     - an increment of every error counter: CRC_ERR, FEC_UNCORR, the three
+       FEC_CORR_WAY, NAK_SENT, NAK_RCVD, REPLAYS, ACK_TIMEOUTS, SEQ_GAPS,
+       DUP_DROPS, FIFO_DROPS, PROTOCOL_ERRORS, RECOVERIES, the 18 LANE_CORR
+       and 18 LANE_MARKER_ERR, and the four stream and message drop counters
+
+Figures
+~~~~~~~
+
+.. COVERAGE-FIGURES

@@ -38,7 +38,21 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--build", default="build")
     parser.add_argument("--known", default="dv/tests/known_issues.list")
+    parser.add_argument("--coverage", default="",
+                        help="folder for the coverage data of the unit and default top-level runs")
     args = parser.parse_args()
+
+    # Every run writes its own coverage file, and a whole run starts afresh
+    if args.coverage:
+        os.makedirs(args.coverage, exist_ok=True)
+        for name in os.listdir(args.coverage):
+            if name.endswith(".dat"):
+                os.remove(os.path.join(args.coverage, name))
+
+    def coverage_file(name):
+        if not args.coverage:
+            return []
+        return ["+verilator+coverage+file+" + os.path.join(args.coverage, name.replace(" ", "_") + ".dat")]
 
     log_dir = os.path.join(args.build, "logs")
     os.makedirs(log_dir, exist_ok=True)
@@ -63,7 +77,8 @@ def main():
         binary = os.path.join(args.build, "unit", unit, "Vtb_" + unit)
         for seed in (1, 2):
             jobs.append((f"unit_{unit} {seed}", [binary, f"+SEED={seed}", f"+verilator+seed+{seed}",
-                                                  "+verilator+rand+reset+2"]))
+                                                  "+verilator+rand+reset+2"]
+                         + coverage_file(f"unit_{unit} {seed}")))
     for script in sorted(os.listdir("dv/py")) if os.path.isdir("dv/py") else []:
         if script.startswith("check_") and script.endswith(".py"):
             jobs.append((f"py_{script[:-3]} 0", [sys.executable, os.path.join("dv/py", script)]))
@@ -78,7 +93,8 @@ def main():
             if binary:
                 jobs.append((f"{test} {seed}{label}", [binary, f"+TEST={test}", f"+SEED={seed}",
                                                        f"+verilator+seed+{seed}",
-                                                       "+verilator+rand+reset+2"]))
+                                                       "+verilator+rand+reset+2"]
+                             + ([] if label else coverage_file(f"{test} {seed}"))))
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:

@@ -23,11 +23,13 @@ def test_command(test, build):
     kind, _, rest = test.partition(":")
     if kind == "unit":
         unit, _, seed = rest.partition(":")
-        return (["make", "unit", f"UNIT={unit}", f"SEED={seed or 1}", f"BUILD={build}"],
+        return (["make", "unit", f"UNIT={unit}", f"SEED={seed or 1}", f"BUILD={build}",
+                 "COVERAGE=0"],
                 os.path.join(build, "unit", unit, "Vtb_" + unit))
     if kind == "top":
         name, _, seed = rest.partition(":")
-        return (["make", "test-one", f"TEST={name}", f"SEED={seed or 1}", f"BUILD={build}"],
+        return (["make", "test-one", f"TEST={name}", f"SEED={seed or 1}", f"BUILD={build}",
+                 "COVERAGE=0"],
                 os.path.join(build, "tb", "Vtb_top"))
     raise ValueError(f"unknown test {test}")
 

@@ -1,6 +1,7 @@
 // Formatter handshake and window invariants
 module ura_fmt_checker
   import ura_pkg::*;
+  import ura_fmt_rom_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,20 @@ module ura_fmt_checker
     input logic exec_end,
     input logic slot_open,
     input logic [7:0] window_fill,
-    input logic [3:0] window_credit
+    input logic [3:0] window_credit,
+    input fmt_word_t exec_word,
+    input logic [FMT_FILL_BITS-1:0] exec_slot_len,
+    input logic [3:0] exec_slot_kind,
+    input logic place_start,
+    input logic place_take,
+    input logic place_fresh,
+    input logic place_at_open,
+    input logic place_crosses,
+    input logic [FMT_FILL_BITS-1:0] place_room,
+    input logic credit_can_reserve,
+    input logic credit_reserve_open,
+    input logic credit_reserve_gap,
+    input logic credit_reserve_pad
 );
 
   localparam int unsigned CREDIT_BITS = URA_CREDIT_BYTES * 8;
@@ -161,6 +175,78 @@ module ura_fmt_checker
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !fmt_csr_evt.rom_overrun);
 
+  // Slot placement. A slot is first in its flit, inside it, ends exactly at
+  // its end, or straddles into the next flit.
+  typedef enum int {
+    OFFSET_FIRST,
+    OFFSET_INSIDE,
+    OFFSET_ENDS,
+    OFFSET_STRADDLES
+  } offset_class_e;
+
+  typedef enum int {
+    BLOCK_FRESH,
+    BLOCK_OPEN,
+    BLOCK_GAP,
+    BLOCK_PAD,
+    BLOCK_LATER
+  } block_place_e;
+
+  offset_class_e offset_class;
+  block_place_e block_place;
+  logic placed_first;
+  logic [FMT_BIT_OFFSET_BITS:0] insert_end;
+
+  assign placed_first = place_at_open || credit_reserve_pad || (place_take && place_fresh);
+  always_comb begin
+    if (placed_first) offset_class = OFFSET_FIRST;
+    else if (place_crosses) offset_class = OFFSET_STRADDLES;
+    else if (place_room == exec_slot_len) offset_class = OFFSET_ENDS;
+    else offset_class = OFFSET_INSIDE;
+  end
+
+  always_comb begin
+    if (place_take && place_fresh) block_place = BLOCK_FRESH;
+    else if (credit_reserve_open) block_place = BLOCK_OPEN;
+    else if (credit_reserve_gap) block_place = BLOCK_GAP;
+    else if (credit_reserve_pad) block_place = BLOCK_PAD;
+    else block_place = BLOCK_LATER;
+  end
+
+  covergroup cg_fmt_slot_offset @(posedge clk iff (rst_n && place_start && !lan_all_down));
+    cp_kind: coverpoint exec_slot_kind {bins kind[] = {[1 : 13]};}
+    cp_offset: coverpoint offset_class {
+      bins first = {OFFSET_FIRST};
+      bins middle = {OFFSET_INSIDE};
+      bins ends = {OFFSET_ENDS};
+      bins straddles = {OFFSET_STRADDLES};
+    }
+    x_kind_offset: cross cp_kind, cp_offset;
+  endgroup
+
+  covergroup cg_fmt_credit_place @(posedge clk iff (rst_n && place_start && credit_can_reserve &&
+                                                     !lan_all_down));
+    cp_place: coverpoint block_place {
+      bins fresh_flit = {BLOCK_FRESH};
+      bins opens_flit = {BLOCK_OPEN};
+      bins gap_in_slot = {BLOCK_GAP};
+      bins before_slot = {BLOCK_PAD};
+      bins later_slot = {BLOCK_LATER};
+    }
+  endgroup
+
+  cg_fmt_slot_offset slot_offset = new();
+  cg_fmt_credit_place credit_place = new();
+
+  // An inserted field whose bits lie on both sides of the flit boundary
+  assign insert_end = exec_word.dst_bit + (FMT_BIT_OFFSET_BITS + 1)'(exec_word.width_m1) + 1'b1;
+
+  c_insert_crosses_flit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      place_start && !lan_all_down && place_crosses && !credit_reserve_pad &&
+      !(place_take && place_fresh) && exec_word.op == FMT_OP_INSERT &&
+      32'(exec_word.dst_bit) < 32'(place_room) * 8 && 32'(insert_end) > 32'(place_room) * 8);
+
 endmodule
 
 bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
@@ -182,5 +268,18 @@ bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
     .exec_end(exec_end),
     .slot_open(pack_slot_open),
     .window_fill(u_pack.fill_q),
-    .window_credit(u_pack.credit_q)
+    .window_credit(u_pack.credit_q),
+    .exec_word(exec_q.word),
+    .exec_slot_len(exec_slot_len),
+    .exec_slot_kind(exec_slot_image[3:0]),
+    .place_start(u_pack.place_start),
+    .place_take(u_pack.take),
+    .place_fresh(u_pack.fresh),
+    .place_at_open(u_pack.at_open),
+    .place_crosses(u_pack.crosses),
+    .place_room(u_pack.room),
+    .credit_can_reserve(u_pack.can_reserve),
+    .credit_reserve_open(u_pack.reserve_open),
+    .credit_reserve_gap(u_pack.reserve_gap),
+    .credit_reserve_pad(u_pack.reserve_pad)
 );

@@ -2,6 +2,7 @@
 module ura_itg_checker
   import ura_pkg::*;
   import ura_gf_pkg::*;
+  import ura_itg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -86,6 +87,42 @@ module ura_itg_checker
   assert property (@(posedge clk) disable iff (!rst_n) (itg_rty_valid_r4 && $past(
       lan_all_fec_mode
   ) == URA_FEC_NONE) |-> (itg_csr_evt.corrected == '0 && !itg_csr_evt.uncorrectable));
+
+  // Decoder corner cases, any way
+  logic [URA_FEC_WAYS-1:0] sum_only;
+  logic [URA_FEC_WAYS-1:0] beyond_way;
+  logic [URA_FEC_WAYS-1:0] low_zero;
+  logic [URA_FEC_WAYS-1:0] high_zero;
+
+  always_comb begin
+    for (int way = 0; way < URA_FEC_WAYS; way++) begin
+      automatic int location = (int'(weighted_log_r2[way]) - int'(sum_log_r2[way]) + 255) % 255;
+      automatic ura_gf_t sum_pair = ura_gf_to_composite(sum_r2[way]);
+      automatic ura_gf_t weighted_pair = ura_gf_to_composite(weighted_r2[way]);
+      sum_only[way] = sum_r2[way] != '0 && weighted_r2[way] == '0;
+      beyond_way[way] = sum_r2[way] != '0 && weighted_r2[way] != '0 &&
+          location >= int'(ura_way_symbols(way));
+      low_zero[way] = (sum_r2[way] != '0 && sum_pair[3:0] == '0) ||
+          (weighted_r2[way] != '0 && weighted_pair[3:0] == '0);
+      high_zero[way] = (sum_r2[way] != '0 && sum_pair[7:4] == '0) ||
+          (weighted_r2[way] != '0 && weighted_pair[7:4] == '0);
+    end
+  end
+
+  c_s0_nonzero_s1_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lan_itg_valid_r2 && lan_all_fec_mode == URA_FEC_SSC3 && |sum_only);
+
+  c_k_beyond_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lan_itg_valid_r2 && lan_all_fec_mode == URA_FEC_SSC3 && |beyond_way);
+
+  // Composite pair a + alpha*b of a syndrome with one half zero
+  c_composite_a_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) lan_itg_valid_r2 && |low_zero);
+
+  c_composite_b_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) lan_itg_valid_r2 && |high_zero);
 
 endmodule
 

@@ -25,7 +25,17 @@ module ura_lan_checker
     input logic lan_all_down,
     input logic lan_all_active,
     input logic lan_rty_peer_valid,
-    input logic lan_vc_peer_valid
+    input logic lan_vc_peer_valid,
+    input logic ctl_go_down,
+    input logic ctl_training,
+    input logic ctl_locking,
+    input logic ctl_timeout,
+    input logic ctl_fec_mismatch,
+    input logic ctl_fec_change,
+    input logic prt_lan_fatal,
+    input logic rx_ctl_too_few,
+    input logic rx_ctl_peer_down,
+    input logic rx_ctl_link_lost
 );
 
   ura_link_state_e state_prev_q;
@@ -156,6 +166,45 @@ module ura_lan_checker
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rx_fifo_overflow == '0);
 
+  // Causes of DOWN, each on its own
+  logic down_step;
+
+  assign down_step = (ctl_state != URA_LINK_DOWN) && ctl_go_down;
+
+  c_down_request :
+  cover property (@(posedge clk) disable iff (!rst_n) down_step && csr_all_cfg.link_down_req);
+
+  c_down_protocol_error :
+  cover property (@(posedge clk) disable iff (!rst_n) down_step && prt_lan_fatal);
+
+  c_down_train_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) down_step && ctl_timeout);
+
+  c_down_fec_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) down_step && ctl_fec_mismatch);
+
+  c_down_fec_change :
+  cover property (@(posedge clk) disable iff (!rst_n) down_step && ctl_fec_change);
+
+  c_down_too_few_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n) down_step && ctl_locking && rx_ctl_too_few);
+
+  c_down_peer_notice :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      down_step && ctl_training && rx_ctl_peer_down);
+
+  c_down_link_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) down_step && active && rx_ctl_link_lost);
+
+  // Repairs that keep 16 lanes on one or both spares
+  c_repair_one_spare :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active && $countones(tx_lanes_in_use) == 16 && $countones(tx_lanes_in_use[17:16]) == 1);
+
+  c_repair_two_spares :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active && $countones(tx_lanes_in_use) == 16 && tx_lanes_in_use[17:16] == 2'b11);
+
 endmodule
 
 bind ura_lan ura_lan_checker u_ura_lan_checker (
@@ -181,5 +230,15 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .lan_all_down(lan_all_down),
     .lan_all_active(lan_all_active),
     .lan_rty_peer_valid(lan_rty_peer_valid),
-    .lan_vc_peer_valid(lan_vc_peer_valid)
+    .lan_vc_peer_valid(lan_vc_peer_valid),
+    .ctl_go_down(u_ctrl.go_down),
+    .ctl_training(u_ctrl.training),
+    .ctl_locking(u_ctrl.locking),
+    .ctl_timeout(u_ctrl.timeout),
+    .ctl_fec_mismatch(u_ctrl.fec_mismatch),
+    .ctl_fec_change(u_ctrl.fec_change),
+    .prt_lan_fatal(prt_lan_fatal),
+    .rx_ctl_too_few(rx_ctl_too_few),
+    .rx_ctl_peer_down(rx_ctl_peer_down),
+    .rx_ctl_link_lost(rx_ctl_link_lost)
 );

@@ -83,7 +83,8 @@ module ura_ports_checker
     input logic vc_prt_msg_ready_t1,
     input logic prt_vc_msg_ready_r6,
     input logic prt_lan_fatal,
-    input logic lan_all_down
+    input logic lan_all_down,
+    input logic [ura_ports_pkg::URA_COUNTERS-1:0][ura_ports_pkg::URA_COUNTER_ADD_BITS-1:0] count_add
 );
 
   localparam int unsigned IDS = 1 << URA_AXI_ID_BITS;
@@ -344,6 +345,46 @@ module ura_ports_checker
   a_first_cycle_quiet :
   assert property (@(posedge clk) rst_n && !settled |-> quiet);
 
+  // Every error counter counts at least once
+  covergroup cg_error_counter with function sample (int index);
+    cp_counter: coverpoint index {
+      bins crc_err = {ura_ports_pkg::URA_CNT_CRC_ERR};
+      bins fec_uncorr = {ura_ports_pkg::URA_CNT_FEC_UNCORR};
+      bins fec_corr_way[] = {[ura_ports_pkg::URA_CNT_FEC_CORR_WAY0 :
+                              ura_ports_pkg::URA_CNT_FEC_CORR_WAY0 + URA_FEC_WAYS - 1]};
+      bins nak_sent = {ura_ports_pkg::URA_CNT_NAK_SENT};
+      bins nak_rcvd = {ura_ports_pkg::URA_CNT_NAK_RCVD};
+      bins replays = {ura_ports_pkg::URA_CNT_REPLAYS};
+      bins ack_timeouts = {ura_ports_pkg::URA_CNT_ACK_TIMEOUTS};
+      bins seq_gaps = {ura_ports_pkg::URA_CNT_SEQ_GAPS};
+      bins dup_drops = {ura_ports_pkg::URA_CNT_DUP_DROPS};
+      bins fifo_drops = {ura_ports_pkg::URA_CNT_FIFO_DROPS};
+      bins protocol_errors = {ura_ports_pkg::URA_CNT_PROTOCOL_ERRORS};
+      bins recoveries = {ura_ports_pkg::URA_CNT_RECOVERIES};
+      bins lane_corr[] = {[ura_ports_pkg::URA_CNT_LANE_CORR :
+                           ura_ports_pkg::URA_CNT_LANE_CORR + URA_NUM_PHY_LANES - 1]};
+      bins lane_marker_err[] = {[ura_ports_pkg::URA_CNT_LANE_MARKER_ERR :
+                                 ura_ports_pkg::URA_CNT_LANE_MARKER_ERR + URA_NUM_PHY_LANES - 1]};
+      bins strm_in_drops = {ura_ports_pkg::URA_CNT_STRM_IN_DROPS};
+      bins strm_out_drops = {ura_ports_pkg::URA_CNT_STRM_OUT_DROPS};
+      bins strm_trunc = {ura_ports_pkg::URA_CNT_STRM_TRUNC};
+      bins msg_drops = {ura_ports_pkg::URA_CNT_MSG_DROPS};
+    }
+  endgroup
+
+  cg_error_counter error_counter = new();
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int index = 0; index < ura_ports_pkg::URA_COUNTERS; index++) begin
+        if (count_add[index] != '0) error_counter.sample(index);
+      end
+    end
+  end
+
 endmodule
 
-bind ura_ports ura_ports_checker u_ports_checker (.*);
+bind ura_ports ura_ports_checker u_ports_checker (
+    .*,
+    .count_add(u_regs.count_add)
+);

@@ -29,7 +29,8 @@ module ura_prs_checker
     input ura_fec_e fec_mode_r5,
     input logic [URA_PRS_FEC_GROUPS-1:0] fec_join_r5,
     input logic prs_vc_valid_r6,
-    input ura_prs_evt_t prs_csr_evt
+    input ura_prs_evt_t prs_csr_evt,
+    input ura_slot_type_e slot_type_r5
 );
 
   localparam logic [URA_PRS_COUNT_BITS-1:0] DEPTH = URA_PRS_COUNT_BITS'(URA_PRS_FIFO_DEPTH);
@@ -169,6 +170,15 @@ module ura_prs_checker
   ))
   else $error("two parser events at once");
 
+  // Table entries and states used by slots taken
+  covergroup cg_prs_entry @(posedge clk iff (rst_n && take_r5 && !lan_all_down));
+    cp_state: coverpoint frame_state_r5 {bins state[] = {[0 : 1]};}
+    cp_type: coverpoint slot_type_r5 {bins slot_type[] = {[1 : 13]};}
+    x_entry: cross cp_state, cp_type;
+  endgroup
+
+  cg_prs_entry entry_used = new();
+
 endmodule
 
 bind ura_prs ura_prs_checker u_ura_prs_checker (
@@ -198,5 +208,6 @@ bind ura_prs ura_prs_checker u_ura_prs_checker (
     .fec_mode_r5(fec_mode_r5),
     .fec_join_r5(fec_join_r5),
     .prs_vc_valid_r6(prs_vc_valid_r6),
-    .prs_csr_evt(prs_csr_evt)
+    .prs_csr_evt(prs_csr_evt),
+    .slot_type_r5(slot_type_r5)
 );

@@ -23,7 +23,9 @@ module ura_rty_checker
     input logic replay_read_t3,
     input logic replay_active_q,
     input logic held_valid_q,
-    input logic [URA_SEQ_BITS-1:0] read_seq_q
+    input logic [URA_SEQ_BITS-1:0] read_seq_q,
+    input logic nak_rcvd_r4,
+    input ura_flit_hdr_t rx_hdr_r4
 );
 
   typedef logic [URA_SEQ_BITS-1:0] seq_t;
@@ -82,6 +84,12 @@ module ura_rty_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_active_q && !held_valid_q |-> read_seq_q != next_seq_q);
 
+  // A NAK names the oldest flit of a full window that wraps past 255
+  c_nak_oldest_wrap_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nak_rcvd_r4 && rx_hdr_r4.seq == oldest_seq_q && unacked == seq_t'(URA_MAX_UNACKED) &&
+      oldest_seq_q > next_seq_q);
+
 endmodule
 
 bind ura_rty ura_rty_checker u_rty_checker (
@@ -106,5 +114,7 @@ bind ura_rty ura_rty_checker u_rty_checker (
     .replay_read_t3(replay_read_t3),
     .replay_active_q(replay_active_q),
     .held_valid_q(held_valid_q),
-    .read_seq_q(read_seq_q)
+    .read_seq_q(read_seq_q),
+    .nak_rcvd_r4(nak_rcvd_r4),
+    .rx_hdr_r4(rx_hdr_r4)
 );

@@ -9,6 +9,7 @@ dv/tb/ura_tb_msg.sv
 dv/tb/ura_tb_fw.sv
 dv/tb/ura_tb_phy_mon.sv
 dv/tb/tb_top.sv
+dv/tb/ura_tb_cover.sv
 dv/sva/ura_fmt_checker.sv
 dv/sva/ura_itg_checker.sv
 dv/sva/ura_lan_checker.sv
