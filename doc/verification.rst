@@ -926,10 +926,39 @@ data, when a cover point in the data is missing from that list, when a line of
 the data or of the exclusion file cannot be parsed, when an exclusion matches
 no point, and when a unit has no data.
 
-Instrumentation costs simulation time. Started together on the same machine
-under the same load, seed 1 of each test took the following wall-clock time.
+Instrumentation costs simulation time. Seed 1 of four tests was run one
+after the other on the plain and on the instrumented default build, on the
+same machine, with this CPU time. The plain build was made from the
+testbench before ``ura_tb_cover`` was added, so its cost is in the figures.
 
-.. COVERAGE-SLOWDOWN-TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - test
+     - plain
+     - instrumented
+     - ratio
+   * - ``read_single``
+     - 0.16 s
+     - 0.59 s
+     - 3.7 (start-up)
+   * - ``latency``
+     - 2.18 s
+     - 3.37 s
+     - 1.55
+   * - ``messages``
+     - 0.53 s
+     - 1.10 s
+     - 2.1
+   * - ``csr_counters``
+     - 2.68 s
+     - 4.26 s
+     - 1.59
+
+The longer tests take about 1.6 times as long instrumented. The regression
+time in CI grows by that factor on the default top-level half and the unit
+testbenches, less the time of a second regression run that is saved.
 
 Exclusions
 ~~~~~~~~~~
@@ -1022,4 +1051,52 @@ A covergroup name stands for all its bins.
 Figures
 ~~~~~~~
 
-.. COVERAGE-FIGURES
+The figures below come from ``make coverage`` over 43 runs, not a whole
+``make test``. They are seeds 1 and 2 of the unit testbenches ``itg``,
+``rty``, ``prs``, ``fmt``, ``fmtprs``, ``vc`` and ``lan``, seed 1 of
+``ports``, and seed 1 of 27 top-level tests in the default build. The
+``strm`` unit testbench, the second seeds and the other top-level tests were
+not run instrumented. Every cover point was hit except 14 bins of
+``cg_fmt_slot_offset``, which ``make coverage`` lists. The formatter misses
+the target because 96 points of ``rtl/fmt/ura_fmt_rom_pkg.sv`` were never hit.
+They may be ROM image functions that run only at elaboration, but this has
+not been checked, so they are not excluded. ``ura_top.sv`` holds only
+connections and continuous assignments, so it has no points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - unit
+     - line points hit
+     - branch points hit
+   * - ``ports``
+     - 98.92% (184/186)
+     - 100.00% (220/220)
+   * - ``vc``
+     - 100.00% (44/44)
+     - 100.00% (58/58)
+   * - ``fmt``
+     - 56.34% (80/142)
+     - 78.48% (124/158)
+   * - ``prs``
+     - 100.00% (37/37)
+     - 100.00% (48/48)
+   * - ``itg``
+     - 100.00% (21/21)
+     - 100.00% (18/18)
+   * - ``rty``
+     - 100.00% (46/46)
+     - 93.75% (30/32)
+   * - ``lan``
+     - 100.00% (161/161)
+     - 100.00% (158/158)
+   * - ``common``
+     - 100.00% (9/9)
+     - 100.00% (20/20)
+   * - ``top``
+     - no points
+     - no points
+   * - ``total``
+     - 90.09% (582/646)
+     - 94.94% (676/712)

@@ -139,7 +139,8 @@ def main():
             total[kind][0] += hit
             total[kind][1] += points
             if points == 0:
-                if kind == "line":
+                # ura_top.sv holds only connections and continuous assignments
+                if kind == "line" and unit != "top":
                     problems.append(f"no {kind} points for unit {unit}")
                 row += f" {'no points':>22}"
                 continue
