@@ -154,6 +154,12 @@ module ura_rty_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_active_q && !held_valid_q |-> read_seq_q != next_seq_q);
 
+  // A NAK names the oldest flit of a full window that wraps past 255
+  c_nak_oldest_wrap_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nak_rcvd_r4 && rx_hdr_r4.seq == oldest_seq_q && unacked == seq_t'(URA_MAX_UNACKED) &&
+      oldest_seq_q > next_seq_q);
+
 endmodule
 
 bind ura_rty ura_rty_checker u_rty_checker (
