@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a case they could show failing,
 with the fix now in the design and the test or run that covers it. A second
 review of the plan added rows 10 to 14, and a code review of the first
-complete adapter added rows 15 to 22.
+complete adapter added rows 15 to 22. A review of the adapter with every front
+end wired added rows 23 to 29.
 
 .. list-table::
    :header-rows: 1
@@ -197,3 +198,77 @@ complete adapter added rows 15 to 22.
      - low
      - One module (``ura_prt_strm_ring``) serves both.
      - stream unit testbench; ``stream_random``
+   * - 23
+     - Both ROM images held one-word programs only, so multi-word programs,
+       the compare-branch, the taken-branch bubble, the hold register under
+       a branch and the accumulator ops were run by no test, and a mutant in
+       the sequencer could only be waived.
+     - medium
+     - The ROM image is a parameter of the formatter and of ``ura_top``. A
+       third format set (sequenced) builds its slots over several words with
+       every field op and both branch outcomes, with a matching parser table,
+       and the formatter and parser testbench adds three random images built
+       at elaboration from a seed.
+     - formatter and parser unit testbench (seeds 1 and 2); the top-level
+       list ``dv/tests/regress_seq.list`` on the sequenced build; mutant M18
+       killed
+   * - 24
+     - At 0.512 Gb/s per lane a lone record reached the PHY in 14 to 18
+       cycles, because it queued behind idle NULL flits in the lanes flit and
+       hold registers.
+     - medium
+     - The retry unit marks a NULL that repeats the last credit block with no
+       DATA since as idle. The lanes unit drops an idle NULL when its flit
+       register is busy and lets the next flit take its place before its
+       first beat. The targets at a beat interval of D cycles are specified
+       as 6 + 2 x (D - 1) to the PHY and 8 + (D - 1) from it.
+     - ``latency_all_kinds`` and ``latency_reduced_rates`` (1.024, 0.512 and
+       0.256 Gb/s); lanes unit testbench (idle runs)
+   * - 25
+     - Stream payload built from link-down notice words could take a side
+       DOWN in the first marker period after it left ACTIVE.
+     - high
+     - A lane believes a notice only after ``MARKER_INTERVAL`` + 4 notice
+       words in a row, longer than any flit run between two markers, and a
+       notice is sent for ``MARKER_INTERVAL`` + 16 beats. Both sides must use
+       the same marker interval.
+     - ``notice_payload_all_beats``, ``notice_lookalike_payload``; lanes unit
+       testbench (forged payload runs)
+   * - 26
+     - The ACK timer ran through RECOVERY, so a long recovery ended in a
+       timeout replay on top of the replay from the peer's E.
+     - low
+     - The ACK and NAK timers are held at zero outside ACTIVE, and a NAK
+       still pending when the link returns is withdrawn, because the E in
+       CONFIG asks for the same replay.
+     - ``recovery_single_replay``, ``recovery_one_replay``; retry checker
+       assertions on both timers
+   * - 27
+     - The specification did not say whether a write to a read-only register
+       gets PSLVERR, or whether a flit dropped by the FEC decoder also counts
+       in ``CRC_ERR``.
+     - low
+     - A write to a read-only register is ignored without PSLVERR. PSLVERR
+       answers an unmapped address, a parser table write while the link is
+       not DOWN and a ``LEN_BASE`` over 58. A flit flagged by the decoder
+       counts in ``FEC_UNCORR`` only, and ``CRC_ERR`` counts flits whose
+       decode passed or FEC off. The RTL already behaved this way.
+     - ``csr_access``, ``csr_counters`` (also with FEC off)
+   * - 28
+     - The parser missed 64 MHz before repair buffering, from the payload
+       FIFO's next-flit credit flag (929 loads) through the strip select, and
+       whole-design synthesis stopped in the Yosys sharing pass after the
+       stream-port and ``LANE_CORR`` changes.
+     - medium
+     - The payload FIFO registers head and next presence and the next
+       payload's strip select, one copy per two bytes. Synthesis runs without
+       the SAT sharing pass.
+     - ``make synth``, ``make -C syn synth TOP=ura_prs``; parser unit
+       testbench and parser checker
+   * - 29
+     - The channel model and the PHY monitor each had their own lane-map code,
+       and the AXI host and memory models repeated their latency probe code.
+     - low
+     - One lane-map function in the testbench package, and one probe class
+       for both AXI models.
+     - the whole top-level regression
