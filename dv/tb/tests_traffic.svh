@@ -904,28 +904,24 @@ task automatic rate_latency(int divider);
     end else begin
       arm_slot(side, int'(URA_CHAN_AR));
       if (side == 0) begin
-        host_a.probe_cycle = 0;
-        host_a.probe_armed = 1;
-        memory_b.probe_cycle = 0;
-        memory_b.probe_armed = 1;
+        host_a.ar_probe.arm();
+        memory_b.ar_probe.arm();
       end else begin
-        host_b.probe_cycle = 0;
-        host_b.probe_armed = 1;
-        memory_a.probe_cycle = 0;
-        memory_a.probe_armed = 1;
+        host_b.ar_probe.arm();
+        memory_a.ar_probe.arm();
       end
       queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
       drain(DRAIN_TIMEOUT);
       if (side == 0) begin
-        latency_probe(kind, 0, int'(URA_CHAN_AR), host_a.probe_cycle, memory_b.probe_cycle, 1,
+        latency_probe(kind, 0, int'(URA_CHAN_AR), host_a.ar_probe.at, memory_b.ar_probe.at, 1,
                       tx_cycles, rx_cycles);
-        host_a.probe_armed = 0;
-        memory_b.probe_armed = 0;
+        host_a.ar_probe.disarm();
+        memory_b.ar_probe.disarm();
       end else begin
-        latency_probe(kind, 1, int'(URA_CHAN_AR), host_b.probe_cycle, memory_a.probe_cycle, 1,
+        latency_probe(kind, 1, int'(URA_CHAN_AR), host_b.ar_probe.at, memory_a.ar_probe.at, 1,
                       tx_cycles, rx_cycles);
-        host_b.probe_armed = 0;
-        memory_a.probe_armed = 0;
+        host_b.ar_probe.disarm();
+        memory_a.ar_probe.disarm();
       end
     end
     if (near_marker && tx_cycles > worst_marker_tx) worst_marker_tx = tx_cycles;
