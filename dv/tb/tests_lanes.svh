@@ -556,9 +556,12 @@ endtask
 // ACTIVE until its next marker beat, so the marker interval is short and
 // ACK_TIMEOUT is longer than that wait but shorter than the recovery. No
 // timeout replay may come on top of the one from B's E, neither in the
-// REPLAYS counter nor on the lanes.
+// REPLAYS counter nor on the lanes. At full rate the recovery takes about
+// 170 cycles, under twice ACK_TIMEOUT, so the lanes run at half rate to
+// stretch the retrain while the marker wait stays well inside ACK_TIMEOUT.
 localparam int SHORT_ACK_TIMEOUT = 120;
 localparam int SHORT_MARKER_INTERVAL = 16;
+localparam int RECOVERY_RATE_DIVIDER = 2;
 
 task automatic test_recovery_one_replay();
   longint unsigned replays_before[SIDES], timeouts_before[SIDES];
@@ -568,6 +571,7 @@ task automatic test_recovery_one_replay();
   set_marker_interval(SHORT_MARKER_INTERVAL);
   lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
   write_both(REG_ACK_TIMEOUT, 32'(SHORT_ACK_TIMEOUT));
+  set_rate(RECOVERY_RATE_DIVIDER);
   for (int i = 0; i < 40; i++) queue_read(1, make_read(int'(BURST_INCR), 63, 4, i % 8));
   wait_until_sent(0, 100, 200_000);
   for (int side = 0; side < SIDES; side++) begin
@@ -580,6 +584,7 @@ task automatic test_recovery_one_replay();
   wait_recovered("recovery asked for by B under A->B traffic", 0);
   took = cycle - start;
   drain(DRAIN_TIMEOUT);
+  set_rate(1);
   wire_starts = flit_check[0].replay_starts - wire_before;
   for (int side = 0; side < SIDES; side++) begin
     read_counter(side, CNT_REPLAYS, replays[side]);
