@@ -817,7 +817,7 @@ endtask
 // Latency -----------------------------------------------------------------------
 
 localparam int SECOND_SLOT_PAIRS = 4;
-localparam int SECOND_SLOT_PROBES = 64;
+localparam int SECOND_SLOT_PROBES = 96;
 
 // One probe: the near port's valid cycle, the far port's valid cycle, and
 // the flit that carried the slot
@@ -1121,13 +1121,14 @@ task automatic test_latency_all_kinds();
   end
 
   // Second slot of a flit: an AR and a message offered 0 to 3 cycles apart, in
-  // either order, with a flit slot every second or fourth cycle. On an idle
-  // link the lanes unit takes a lone slot's flit at once, so two AW records go
-  // just ahead and fill its flit and hold registers, and the pair waits in
-  // the formatter. The formatter takes the two from different ports, so only
-  // some offsets put them in one flit, and we probe until enough pairs did.
+  // either order, with a beat every second or fourth cycle. On an idle link
+  // the lanes unit takes a lone slot's flit at once, so two AW records go 1 to
+  // 3 cycles apart just ahead. Sent together they would share one flit, and
+  // apart each takes a flit of its own, one in the flit register and one in
+  // the hold register, so the pair collects in the formatter's front flit.
+  // Only some offsets put the two in one flit, and we probe until enough did.
   for (int probe = 0; probe < SECOND_SLOT_PROBES && second_slots < SECOND_SLOT_PAIRS; probe++) begin
-    int side, gap, divider;
+    int side, gap, divider, spacing;
     bit message_first;
     int dummy_tx, rx_ar, rx_msg;
     string first_kind;
@@ -1137,6 +1138,7 @@ task automatic test_latency_all_kinds();
     else first_kind = "AR";
     gap = (probe / 4) % 4;
     divider = ((probe / 16) % 2 == 0) ? 2 : 4;
+    spacing = 1 + (probe / 32) % 3;
     set_rate(divider);
     repeat ($urandom_range(100, 300)) @(posedge clk);
     arm_slot(side, int'(URA_CHAN_AR));
@@ -1160,6 +1162,7 @@ task automatic test_latency_all_kinds();
     if (side == 0) host_a.w_gap_percent = 100;
     else host_b.w_gap_percent = 100;
     queue_write(side, make_write(int'(BURST_INCR), 0, 4, -1, STROBES_FULL));
+    repeat (spacing) @(negedge clk);
     queue_write(side, make_write(int'(BURST_INCR), 0, 4, -1, STROBES_FULL));
     @(negedge clk);
     if (message_first) queue_messages(side, 1);
