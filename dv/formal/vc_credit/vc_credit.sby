@@ -7,7 +7,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 credit: read_slang ura_pkg.sv ura_fifo.sv ura_ram_2p.sv ura_vc_pkg.sv ura_vc_flop_queue.sv ura_vc_ram_queue.sv ura_vc_sched.sv ura_vc.sv vc_credit_formal.sv --top vc_credit_formal
