@@ -1253,18 +1253,27 @@ grants, and all other VCs together at most the sum of the request, stream and
 message weights, before a response channel is granted. Both count grants, not
 cycles, because the formatter can hold the scheduler back for any time.
 
-Neither task of the credit proof has closed, so both count as failures. The
-``credit`` task passes its base case, and its induction step (depth 2, yices)
-was still running after several minutes when it was stopped. The
-``service`` task also asserts the credit properties, because without them
-the induction step finds a credit count that wraps and drops a held
-channel's credit. In that form it was not run to an end, so it has no
-result. The harness
-holds the strengthening invariants found so far: queue occupancy against
-pointers, the one-hot arbitration state, a held grant that stays eligible,
-ingress FIFO counts, link phases, ordered blocks and the grants left to the
-other VCs. Both tasks need more work: a proof per channel, or fewer
-channels, would make the induction step smaller.
+The ``credit`` task closes by k-induction of depth 2 with the bitwuzla
+solver, at the full default sizes and with all seven channels. It took 3
+minutes 15 seconds on a loaded machine. The same harness under yices had not
+finished its induction step after 9 minutes, so the solver is the only
+change. The harness holds the strengthening invariants the step needs: queue
+occupancy against pointers, the one-hot arbitration state, a held grant that
+stays eligible, ingress FIFO counts, link phases, ordered credit blocks, and
+the relation between A's sent count, A's applied freed count, the records in
+flight, B's queue and B's freed count.
+
+The ``service`` task is a bounded proof of depth 9 from reset, not an
+induction. Its induction step (bitwuzla, depth 2) fails in a few seconds on
+the bound of grants to the other VCs, so the invariant on the grants left to
+the other VCs (``other_rest``) is not yet strong enough. The task still
+asserts the credit properties, because without them the step finds a credit
+count that wraps and drops a held channel's credit. The link needs
+three cycles from reset to reach ACTIVE, so the bound covers only short
+service windows, and a violation that needs a longer run of grants would not
+be found. On a loaded machine the solver checked the first nine steps in
+about 35 seconds, and step 10 had not finished after five minutes, which is
+why the bound is 9.
 
 .. list-table::
    :header-rows: 1
@@ -1286,10 +1295,10 @@ channels, would make the induction step smaller.
      - cover, depth 20
      - pass, every cover reached
    * - ``vc_credit.sby credit``
-     - default depths
-     - k-induction, depth 2
-     - undecided, induction step stopped unfinished
+     - default depths, seven channels
+     - k-induction, depth 2, bitwuzla
+     - pass
    * - ``vc_credit.sby service``
-     - default depths
-     - k-induction, depth 2
-     - not run in its final form
+     - default depths, seven channels
+     - bounded, depth 9 from reset, bitwuzla
+     - see text

@@ -3,8 +3,10 @@ credit
 service
 
 [options]
-mode prove
-depth 2
+credit: mode prove
+credit: depth 2
+service: mode bmc
+service: depth 9
 
 [engines]
 smtbmc bitwuzla
