@@ -56,7 +56,7 @@ def read_exclusions(path):
             fail(f"{path}:{number}: cannot parse exclusion (file:line[-line] line|branch|all reason)")
         first = int(match.group(2))
         rules.append({"file": match.group(1), "first": first, "last": int(match.group(3) or first),
-                      "type": match.group(4), "reason": match.group(5), "used": 0,
+                      "type": match.group(4), "reason": match.group(5), "used": 0, "hit": [],
                       "where": f"{path}:{number}"})
     return rules
 
@@ -117,6 +117,9 @@ def main():
         if rule:
             rule["used"] += 1
             excluded += 1
+            # An exclusion claims the point cannot be reached, so a hit disproves it
+            if count:
+                rule["hit"].append(f"{path}:{line}:{column} {kind}")
             continue
         unit = unit_of(path)
         if unit not in figures:
@@ -164,6 +167,8 @@ def main():
                      f"{rule['used']} points, {rule['reason']}")
         if rule["used"] == 0:
             problems.append(f"exclusion {rule['where']} matches no point")
+        for point in rule["hit"]:
+            problems.append(f"exclusion {rule['where']} takes out {point}, which was hit")
 
     lines += ["", "Cover points (bins hit / bins)"]
     for name in expected:
