@@ -1369,7 +1369,41 @@ file, a line or a range of lines, the point type (``line``, ``branch`` or
 reach the code, for example the default arm of a case that names every value,
 or a branch that only a reset reaches. A figure under target is never a
 reason. Code that can be reached gets a test, and code that is dead is
-reported to the designer of the unit to be removed.
+reported to the designer of the unit to be removed. The report fails when an
+excluded point was hit, because the hit shows that the reason is wrong.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - lines
+     - reason
+   * - ``rtl/itg/ura_gf_pkg.sv`` 155 to 177
+     - ``ura_gf_mul`` and ``ura_gf_alpha_pow`` build the matrices of
+       ``ura_itg_pkg`` at elaboration
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 151 to 487
+     - the word builders and ``fmt_rom_word`` are called only by
+       ``fmt_image_build``
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 528 to 605
+     - ``fmt_entry`` and ``fmt_image_build`` build the ``FMT_IMAGE_``
+       parameters at elaboration
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 633 to 710
+     - ``fmt_bulk_max``, ``fmt_rom_faults`` and ``fmt_rom_bounds`` feed only
+       the ``ROM_FAULTS`` and ``BOUNDS`` parameters of ``ura_fmt``
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 739 to 761
+     - ``fmt_entry_table`` and ``fmt_strm_one_word`` feed only the ``ENTRY``
+       and ``STRM_ONE_WORD`` parameters of ``ura_fmt``
+   * - ``rtl/ports/ura_prt_regs.sv`` 151
+     - default arm of the register read case, which ``ctrl_hit`` limits to
+       the 14 words the case names
+   * - ``rtl/ports/ura_prt_strm_chunk.sv`` 193
+     - default arm of the emit case, reached only by ``STRM_CHUNK_NONE``, for
+       which ``rec_valid`` and so ``emit`` are low
+
+The ROM functions that a simulation does call stay in the figures. They are
+``fmt_chunk``, ``fmt_fetch`` with ``fmt_len_max`` and ``fmt_count_max``,
+``fmt_count`` and ``fmt_lens`` from ``ura_fmt``, and ``fmt_image`` from the
+``fmt`` unit testbench, which returns the prebuilt images.
 
 Cover points
 ~~~~~~~~~~~~
