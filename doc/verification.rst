@@ -1493,8 +1493,9 @@ The figures below come from ``make coverage`` over 43 runs, not a whole
 not run instrumented. Every cover point was hit except 14 bins of
 ``cg_fmt_slot_offset``, which ``make coverage`` lists. The formatter misses
 the target because 96 points of ``rtl/fmt/ura_fmt_rom_pkg.sv`` were never hit.
-They may be ROM image functions that run only at elaboration, but this has
-not been checked, so they are not excluded. ``ura_top.sv`` holds only
+They lie in the ROM image functions that run only at elaboration, which
+are now excluded as listed above. The figures were measured before those
+exclusions and have not been measured again since. ``ura_top.sv`` holds only
 connections and continuous assignments, so it has no points.
 
 .. list-table::
