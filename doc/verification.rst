@@ -1495,7 +1495,15 @@ not run instrumented. Every cover point was hit except 14 bins of
 the target because 96 points of ``rtl/fmt/ura_fmt_rom_pkg.sv`` were never hit.
 They lie in the ROM image functions that run only at elaboration, which
 are now excluded as listed above. The figures were measured before those
-exclusions and have not been measured again since. ``ura_top.sv`` holds only
+exclusions and have not been measured again since.
+
+The misses of ``cg_fmt_slot_offset`` come from the covergroup, not from the
+traffic. In ``make unit UNIT=fmt SEED=1`` the covergroup saw only slots placed
+first in a flit, although ``c_insert_crosses_flit``, which needs a straddling
+slot, was hit in the same run. The clocked covergroup does not see the value
+of ``offset_class`` that goes with ``place_start``, so it should be sampled
+from an ``always_ff`` block through ``sample()`` instead. This has not been
+changed or built yet. ``ura_top.sv`` holds only
 connections and continuous assignments, so it has no points.
 
 .. list-table::
