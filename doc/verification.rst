@@ -1375,7 +1375,41 @@ file, a line or a range of lines, the point type (``line``, ``branch`` or
 reach the code, for example the default arm of a case that names every value,
 or a branch that only a reset reaches. A figure under target is never a
 reason. Code that can be reached gets a test, and code that is dead is
-reported to the designer of the unit to be removed.
+reported to the designer of the unit to be removed. The report fails when an
+excluded point was hit, because the hit shows that the reason is wrong.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - lines
+     - reason
+   * - ``rtl/itg/ura_gf_pkg.sv`` 155 to 177
+     - ``ura_gf_mul`` and ``ura_gf_alpha_pow`` build the matrices of
+       ``ura_itg_pkg`` at elaboration
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 151 to 487
+     - the word builders and ``fmt_rom_word`` are called only by
+       ``fmt_image_build``
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 528 to 605
+     - ``fmt_entry`` and ``fmt_image_build`` build the ``FMT_IMAGE_``
+       parameters at elaboration
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 633 to 710
+     - ``fmt_bulk_max``, ``fmt_rom_faults`` and ``fmt_rom_bounds`` feed only
+       the ``ROM_FAULTS`` and ``BOUNDS`` parameters of ``ura_fmt``
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 739 to 761
+     - ``fmt_entry_table`` and ``fmt_strm_one_word`` feed only the ``ENTRY``
+       and ``STRM_ONE_WORD`` parameters of ``ura_fmt``
+   * - ``rtl/ports/ura_prt_regs.sv`` 151
+     - default arm of the register read case, which ``ctrl_hit`` limits to
+       the 14 words the case names
+   * - ``rtl/ports/ura_prt_strm_chunk.sv`` 193
+     - default arm of the emit case, reached only by ``STRM_CHUNK_NONE``, for
+       which ``rec_valid`` and so ``emit`` are low
+
+The ROM functions that a simulation does call stay in the figures. They are
+``fmt_chunk``, ``fmt_fetch`` with ``fmt_len_max`` and ``fmt_count_max``,
+``fmt_count`` and ``fmt_lens`` from ``ura_fmt``, and ``fmt_image`` from the
+``fmt`` unit testbench, which returns the prebuilt images.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1465,8 +1499,17 @@ The figures below come from ``make coverage`` over 43 runs, not a whole
 not run instrumented. Every cover point was hit except 14 bins of
 ``cg_fmt_slot_offset``, which ``make coverage`` lists. The formatter misses
 the target because 96 points of ``rtl/fmt/ura_fmt_rom_pkg.sv`` were never hit.
-They may be ROM image functions that run only at elaboration, but this has
-not been checked, so they are not excluded. ``ura_top.sv`` holds only
+They lie in the ROM image functions that run only at elaboration, which
+are now excluded as listed above. The figures were measured before those
+exclusions and have not been measured again since.
+
+The misses of ``cg_fmt_slot_offset`` come from the covergroup, not from the
+traffic. In ``make unit UNIT=fmt SEED=1`` the covergroup saw only slots placed
+first in a flit, although ``c_insert_crosses_flit``, which needs a straddling
+slot, was hit in the same run. The clocked covergroup does not see the value
+of ``offset_class`` that goes with ``place_start``, so it should be sampled
+from an ``always_ff`` block through ``sample()`` instead. This has not been
+changed or built yet. ``ura_top.sv`` holds only
 connections and continuous assignments, so it has no points.
 
 .. list-table::
