@@ -215,9 +215,13 @@ module ura_fmt_checker
     else block_place = BLOCK_LATER;
   end
 
-  covergroup cg_fmt_slot_offset @(posedge clk iff (rst_n && place_start && !lan_all_down));
-    cp_kind: coverpoint exec_slot_kind {bins kind[] = {[1 : 13]};}
-    cp_offset: coverpoint offset_class {
+  // Sampled from a clocked block, so the kind and class are those of the
+  // cycle that places the slot
+  covergroup cg_fmt_slot_offset with function sample (
+      logic [3:0] slot_kind, offset_class_e slot_offset
+  );
+    cp_kind: coverpoint slot_kind {bins kind[] = {[1 : 13]};}
+    cp_offset: coverpoint slot_offset {
       bins first = {OFFSET_FIRST};
       bins middle = {OFFSET_INSIDE};
       bins ends = {OFFSET_ENDS};
@@ -239,6 +243,10 @@ module ura_fmt_checker
 
   cg_fmt_slot_offset slot_offset = new();
   cg_fmt_credit_place credit_place = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && place_start && !lan_all_down) slot_offset.sample(exec_slot_kind, offset_class);
+  end
 
   // An inserted field whose bits lie on both sides of the flit boundary
   assign insert_end = exec_word.dst_bit + (FMT_BIT_OFFSET_BITS + 1)'(exec_word.width_m1) + 1'b1;
