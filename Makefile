@@ -25,7 +25,7 @@ VL_BASE := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initi
 VL_SIM := $(VL_BASE) -CFLAGS "$(OPT_CFLAGS)"
 VL_UNIT := $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)"
 
-.PHONY: all lint elab test test-one regress units unit synth model mutants mutants-draw clean
+.PHONY: all lint elab test test-one regress units unit synth pnr gls gls-x model mutants mutants-draw clean
 
 all: lint test elab
 
@@ -86,6 +86,32 @@ unit: unit-build-$(UNIT)
 # Synthesis and timing on IHP SG13G2, outside CI
 synth:
 	$(MAKE) -C syn synth
+
+# Layout of one module (TOP=ura_rty) or of the module list, outside CI
+pnr:
+	$(MAKE) -C syn pnr $(if $(TOP),TOP=$(TOP))
+
+# Gate-level checks of the synthesized ura_top, outside CI. The cell models
+# lose their specify blocks, whose delayed copies of the flop inputs Icarus
+# does not drive.
+PDK_ROOT ?= /opt/pdk
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_NETLIST ?= $(BUILD)/syn/ura_top/results/ihp-sg13g2/ura_top/base/1_2_yosys.v
+GLS_TEST ?= read_single
+CELL_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GLS_CELLS := $(BUILD)/gls/sg13g2_stdcell_functional.v
+
+$(GLS_CELLS): $(CELL_V)/sg13g2_stdcell.v
+	mkdir -p $(dir $@)
+	sed -e '/^\s*specify/,/^\s*endspecify/d' -e 's/delayed_//g' $< > $@
+
+gls-x: $(GLS_CELLS)
+	@test -f $(GLS_NETLIST) || (echo "no netlist at $(GLS_NETLIST), run make synth"; exit 1)
+	$(IVERILOG) -g2012 -o $(BUILD)/gls/reset.vvp -s tb_gls_reset rtl/common/ura_pkg.sv \
+		-f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $(GLS_NETLIST) dv/gls/tb_gls_reset.sv
+	$(VVP) -n $(BUILD)/gls/reset.vvp | tee $(BUILD)/gls/reset.log
+	grep -q '^PASS' $(BUILD)/gls/reset.log
 
 # Murphi protocol models, outside CI
 model:

@@ -10,6 +10,7 @@ SNAPSHOT ?= /tmp/ura_syn_snapshot_$(TOP)
 RTL_REV ?=
 NUM_CORES ?= $(shell nproc)
 OPENROAD ?= openroad
+PYTHON ?= python3
 
 # Yosys abc hangs when TMPDIR is long
 export TMPDIR := /tmp
@@ -18,21 +19,23 @@ export URA_SNAPSHOT := $(SNAPSHOT)
 export URA_TOP := $(TOP)
 export URA_SYN_BUILD := $(SYN_BUILD)
 
-DESIGN_CONFIG := $(SYN_DIR)/config.mk
+FLOW_CONFIG ?= config.mk
+DESIGN_CONFIG := $(SYN_DIR)/$(FLOW_CONFIG)
 include $(DESIGN_CONFIG)
 
-ORFS := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk \
+ORFS := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(DESIGN_CONFIG) \
 	WORK_HOME=$(SYN_BUILD)
 RESULTS := $(SYN_BUILD)/results/ihp-sg13g2/$(TOP)/base
 REPORTS := $(SYN_BUILD)/reports/ihp-sg13g2/$(TOP)/base
 
-# A unit is read from its own file list behind the common one
-UNIT := $(patsubst ura_%,%,$(TOP))
-FILE_LISTS := $(if $(filter ura_top,$(TOP)),rtl/ura_top.f,rtl/common/common.f rtl/$(UNIT)/$(UNIT).f)
+# A unit, or a module inside one, is read from the file list that holds it,
+# behind the common one
+UNIT_LIST := $(firstword $(shell cd $(REPO) && grep -l '/$(TOP)\.sv$$' rtl/*/*.f))
+FILE_LISTS := $(if $(filter ura_top,$(TOP)),rtl/ura_top.f,rtl/common/common.f $(UNIT_LIST))
 export URA_RESULTS := $(RESULTS)
 export URA_REPORTS := $(REPORTS)
 
-.PHONY: synth snapshot netlist timing clean
+.PHONY: synth snapshot netlist timing pnr pnr-all layout gls gls-x clean
 
 synth: timing
 
@@ -61,6 +64,28 @@ timing: netlist
 	mkdir -p $(REPORTS)
 	cd $(SYN_BUILD) && $(OPENROAD) -no_init -exit \
 		-log $(REPORTS)/sta.log $(SYN_DIR)/sta.tcl
+
+# Layout of one module in build/pnr/<module>. Without TOP the modules of
+# PNR_MODULES are laid out in turn, smallest first.
+PNR_MODULES ?= ura_rty ura_itg ura_fmt ura_vc
+PNR_BUILD = $(REPO)/build/pnr/$(TOP)
+PNR_ARGS = TOP=$(TOP) FLOW_CONFIG=pnr.mk SYN_BUILD=$(PNR_BUILD) \
+	SNAPSHOT=/tmp/ura_pnr_snapshot_$(TOP) NUM_CORES=$(NUM_CORES)
+
+ifeq ($(origin TOP),command line)
+pnr:
+	$(MAKE) layout $(PNR_ARGS)
+else
+pnr:
+	failed=; for module in $(PNR_MODULES); do \
+		$(MAKE) pnr TOP=$$module || failed="$$failed $$module"; done; \
+	test -z "$$failed" || (echo "layout failed:$$failed"; exit 1)
+endif
+
+layout: snapshot
+	rm -rf $(SYN_BUILD)/results $(SYN_BUILD)/logs $(SYN_BUILD)/reports $(SYN_BUILD)/objects
+	$(ORFS) finish
+	$(PYTHON) $(SYN_DIR)/pnr_report.py $(SYN_BUILD)
 
 clean:
 	rm -rf $(SYN_BUILD) $(SNAPSHOT)
