@@ -106,6 +106,22 @@ $(GLS_CELLS): $(CELL_V)/sg13g2_stdcell.v
 	mkdir -p $(dir $@)
 	sed -e '/^\s*specify/,/^\s*endspecify/d' -e 's/delayed_//g' $< > $@
 
+# Both adapters of the top-level testbench run as netlists. The testbench
+# reads only the packages of the RTL, the checkers bound into the RTL are left
+# out, and the FORMAT parameter has no pin on the netlist, which keeps the
+# default format.
+GLS_PKGS = $(shell sh syn/expand_filelist.sh $(RTL_F) | grep '_pkg\.sv$$')
+GLS_TB_FILES = $(shell grep -v '^dv/sva/' $(TB_F))
+
+$(BUILD)/gls/tb/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_SIM) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
+		-Wno-PINNOTFOUND $(GLS_PKGS) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
+		$(GLS_NETLIST) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
+
+gls: $(BUILD)/gls/tb/Vtb_top
+	$< +TEST=$(GLS_TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
 gls-x: $(GLS_CELLS)
 	@test -f $(GLS_NETLIST) || (echo "no netlist at $(GLS_NETLIST), run make synth"; exit 1)
 	$(IVERILOG) -g2012 -o $(BUILD)/gls/reset.vvp -s tb_gls_reset rtl/common/ura_pkg.sv \

@@ -287,6 +287,106 @@ gave -7.610 ns as synthesized and 2.142 ns buffered, with ``frame_start_r5``
 driving the window and type multiplexers. The parser does not yet meet timing
 without repair buffering.
 
+Layout
+------
+
+The whole design is far past the size that the flow routes as one block in
+the time we have, so we lay it out unit by unit. Each run places and routes one
+module on its own, with its own SRAM macros where it has them, from the same
+configuration and constraints as synthesis. A unit of up to about 80,000 cells
+is laid out whole. A larger unit (``ura_prs``, ``ura_lan``, ``ura_ports``) is
+meant to be laid out as its largest sub-modules, each under that size. From the
+repository root::
+
+   make pnr TOP=ura_rty
+   make pnr
+
+The first lays out one module in ``build/pnr/ura_rty``. Any module of the file
+lists can be named, and the file list that holds it is read behind
+``rtl/common/common.f``. A sub-module laid out alone keeps its default
+parameters, which may differ from those it gets inside its unit. The second
+lays out ``ura_rty``, ``ura_itg``, ``ura_fmt`` and ``ura_vc`` in turn, smallest
+first. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
+finished step. Each run ends with ``syn/pnr_report.py``, which prints the table
+below from the flow's reports and fails when a report or a figure is missing or
+cannot be read, or when a module misses its targets.
+
+Every port of a unit gets the 30% input or output delay of the SDC, which is
+stricter than the unit sees inside ``ura_top`` wherever a port is driven by a
+flop, and a path that runs from an input port straight to an output port has
+only 40% of the cycle.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+``syn/pnr.mk`` reads ``syn/config.mk`` and adds the layout settings, so there
+is one configuration for every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - setting
+     - value
+     - reason
+   * - ``CORE_UTILIZATION``
+     - 35
+     - counts the macros as well, so a unit with SRAMs gets a larger core
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - leaves room for hold buffers and keeps the router out of congestion
+   * - ``MACRO_PLACEMENT_TCL``
+     - ``syn/macro_place.tcl``
+     - the macro placer found no tiling for the 785 um wide SRAMs
+   * - ``PDN_TCL``
+     - ``syn/pdn.tcl``
+     - platform grid plus the SRAM straps (below)
+   * - ``POST_PDN_TCL``
+     - ``syn/pdn_check.tcl``
+     - ``check_power_grid`` on ``VDD`` and ``VSS``, which the flow leaves out
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/repair.tcl``
+     - raises the cap on repair buffers to 60% of the instances (below)
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2
+     - hold is repaired to 0.2 ns so that it survives extraction
+   * - ``SETUP_SLACK_MARGIN``, ``TNS_END_PERCENT``
+     - 0, 100
+     - setup repair goes on to the last failing endpoint
+   * - ``USE_FILL``
+     - 0
+     - metal density fill changes no timing and is left out
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr_corners.tcl``
+     - worst setup and hold slack at each corner after extraction, and the
+       count of unrouted nets
+
+Every SRAM has all its signal pins on its lower edge, and nothing routes across
+a macro below Metal5. ``syn/macro_place.tcl`` therefore stacks the macros in
+columns from the lower left corner of the core, all in the same orientation,
+and shares the spare height of a column out between the channels under the
+macros, with at least 40 um per channel. With a fixed 40 um channel the global
+router of the first ``ura_rty`` run overflowed in the channels and did not
+converge, so the second run spreads the macros (68 um channels on
+``ura_rty``).
+
+The SRAM macros bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` up as vertical
+Metal4 bars. ``VDD!`` covers the lower 60% of the macro and ``VDDARRAY!`` the
+upper part, and both join ``VDD``. The core grid is the platform's (Metal1
+rails, TopMetal1 and TopMetal2 straps and ring). Over each macro ``syn/pdn.tcl``
+adds Metal5 straps, 2 um wide at a 10 um pitch, so that every bar of either
+supply is crossed by several straps of its net. The straps connect down to
+Metal4 and up to the TopMetal1 straps of the core grid. On ``ura_rty`` the check
+reports every shape of ``VDD`` and ``VSS`` connected, with about 3,300 Metal4 to
+Metal5 vias on ``VDD`` and 3,800 on ``VSS`` over the eight macros.
+
+The SRAM data and address pins need about 0.4 ns of hold at the fast corner,
+and a unit drives most of them from input ports whose minimum delay is zero.
+On ``ura_rty`` that was 1,226 failing hold endpoints after the clock tree, down
+to -1.09 ns, and the repair stopped at the default cap of 20% of the instance
+count with -0.73 ns left. ``syn/repair.tcl`` raises the cap to 60%. No timing
+exception was added.
+
 What was not run
 ----------------
 

@@ -35,7 +35,7 @@ FILE_LISTS := $(if $(filter ura_top,$(TOP)),rtl/ura_top.f,rtl/common/common.f $(
 export URA_RESULTS := $(RESULTS)
 export URA_REPORTS := $(REPORTS)
 
-.PHONY: synth snapshot netlist timing pnr pnr-all layout gls gls-x clean
+.PHONY: synth snapshot netlist timing pnr pnr-resume layout layout-resume clean
 
 synth: timing
 
@@ -81,6 +81,14 @@ pnr:
 		$(MAKE) pnr TOP=$$module || failed="$$failed $$module"; done; \
 	test -z "$$failed" || (echo "layout failed:$$failed"; exit 1)
 endif
+
+# Resume a layout run from its last finished step, with the same RTL snapshot
+pnr-resume:
+	$(MAKE) layout-resume $(PNR_ARGS)
+
+layout-resume:
+	$(ORFS) finish
+	$(PYTHON) $(SYN_DIR)/pnr_report.py $(SYN_BUILD)
 
 layout: snapshot
 	rm -rf $(SYN_BUILD)/results $(SYN_BUILD)/logs $(SYN_BUILD)/reports $(SYN_BUILD)/objects

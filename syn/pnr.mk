@@ -31,3 +31,7 @@ export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_check.tcl
 
 # Slack per corner and unrouted nets after extraction
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_corners.tcl
+
+# Hold buffer cap for the SRAM inputs
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))repair.tcl
