@@ -109,17 +109,21 @@ $(GLS_CELLS): $(CELL_V)/sg13g2_stdcell.v
 # Both adapters of the top-level testbench run as netlists. The testbench
 # reads only the packages of the RTL, the checkers bound into the RTL are left
 # out, and the FORMAT parameter has no pin on the netlist, which keeps the
-# default format.
-GLS_PKGS = $(shell sh syn/expand_filelist.sh $(RTL_F) | grep '_pkg\.sv$$')
-GLS_TB_FILES = $(shell grep -v '^dv/sva/' $(TB_F))
+# default format. With GLS_UNIT set (GLS_UNIT=ura_rty), only that unit is a
+# netlist and the rest of both adapters is RTL, without that unit's checker.
+GLS_UNIT ?=
+GLS_RTL = $(if $(GLS_UNIT),$(shell sh syn/expand_filelist.sh $(RTL_F) | \
+	grep -v '/$(GLS_UNIT)\.sv$$'),$(shell sh syn/expand_filelist.sh $(RTL_F) | grep '_pkg\.sv$$'))
+GLS_TB_FILES = $(shell grep -v $(if $(GLS_UNIT),'^dv/sva/$(GLS_UNIT)_checker\.sv$$','^dv/sva/') $(TB_F))
+GLS_DIR = $(BUILD)/gls/tb$(if $(GLS_UNIT),_$(GLS_UNIT))
 
-$(BUILD)/gls/tb/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
+$(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_SIM) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
-		-Wno-PINNOTFOUND $(GLS_PKGS) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
+		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
 		$(GLS_NETLIST) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
 
-gls: $(BUILD)/gls/tb/Vtb_top
+gls: $(GLS_DIR)/Vtb_top
 	$< +TEST=$(GLS_TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 gls-x: $(GLS_CELLS)

@@ -35,3 +35,6 @@ export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_corners.tcl
 # Hold buffer cap for the SRAM inputs
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))repair.tcl
+
+# IO pins away from the SRAM columns
+export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))io_place.tcl
