@@ -14,13 +14,12 @@ foreach inst [$block getInsts] {
 }
 
 if {$macro_right > 0 && [info commands ura_place_pins] == ""} {
-  set pin_exclusions [list -exclude left:* \
+  set ::ura_pin_exclusions [list -exclude left:* \
     -exclude bottom:0-[expr {int($macro_right + 40.0)}] \
     -exclude top:0-[expr {int($macro_right + 40.0)}] \
     -min_distance 1 -min_distance_in_tracks]
   rename place_pins ura_place_pins
   proc place_pins {args} {
-    global pin_exclusions
-    ura_place_pins {*}$args {*}$pin_exclusions
+    ura_place_pins {*}$args {*}$::ura_pin_exclusions
   }
 }
