@@ -126,12 +126,16 @@ $(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
 gls: $(GLS_DIR)/Vtb_top
 	$< +TEST=$(GLS_TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# The reset check runs on ura_top, or with GLS_UNIT=ura_rty on that unit alone
+GLS_X_TB = tb_gls_reset$(if $(GLS_UNIT),_$(patsubst ura_%,%,$(GLS_UNIT)))
+GLS_X_LOG = $(BUILD)/gls/$(GLS_X_TB).log
+
 gls-x: $(GLS_CELLS)
 	@test -f $(GLS_NETLIST) || (echo "no netlist at $(GLS_NETLIST), run make synth"; exit 1)
-	$(IVERILOG) -g2012 -o $(BUILD)/gls/reset.vvp -s tb_gls_reset rtl/common/ura_pkg.sv \
-		-f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $(GLS_NETLIST) dv/gls/tb_gls_reset.sv
-	$(VVP) -n $(BUILD)/gls/reset.vvp | tee $(BUILD)/gls/reset.log
-	grep -q '^PASS' $(BUILD)/gls/reset.log
+	$(IVERILOG) -g2012 -o $(BUILD)/gls/$(GLS_X_TB).vvp -s $(GLS_X_TB) rtl/common/ura_pkg.sv \
+		-f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $(GLS_NETLIST) dv/gls/$(GLS_X_TB).sv
+	$(VVP) -n $(BUILD)/gls/$(GLS_X_TB).vvp | tee $(GLS_X_LOG)
+	grep -q '^PASS' $(GLS_X_LOG)
 
 # Murphi protocol models, outside CI
 model:

@@ -9,7 +9,7 @@ module tb_gls_reset;
   localparam int PHY_BITS = ura_pkg::URA_NUM_PHY_LANES * ura_pkg::URA_LANE_BITS;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   int cycle = 0;
   int errors = 0;
   int checks = 0;
@@ -231,7 +231,9 @@ module tb_gls_reset;
     cycle <= cycle + 1;
   end
 
+  // With +no_reset the flops never leave X, and the check must fail
   initial begin
+    rst_n = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (RUN_CYCLES) @(posedge clk);
