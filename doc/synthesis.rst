@@ -341,6 +341,9 @@ is one configuration for every run.
    * - ``PDN_TCL``
      - ``syn/pdn.tcl``
      - platform grid plus the SRAM straps (below)
+   * - ``PRE_IO_PLACEMENT_TCL``
+     - ``syn/io_place.tcl``
+     - IO pins away from the SRAM columns (below)
    * - ``POST_PDN_TCL``
      - ``syn/pdn_check.tcl``
      - ``check_power_grid`` on ``VDD`` and ``VSS``, which the flow leaves out
@@ -365,10 +368,12 @@ Every SRAM has all its signal pins on its lower edge, and nothing routes across
 a macro below Metal5. ``syn/macro_place.tcl`` therefore stacks the macros in
 columns from the lower left corner of the core, all in the same orientation,
 and shares the spare height of a column out between the channels under the
-macros, with at least 40 um per channel. With a fixed 40 um channel the global
-router of the first ``ura_rty`` run overflowed in the channels and did not
-converge, so the second run spreads the macros (68 um channels on
-``ura_rty``).
+macros, with at least 40 um per channel (68 um on ``ura_rty``). Because a pin
+on the edges beside the macro field could reach the logic only through those
+channels, ``syn/io_place.tcl`` keeps the IO pins off the left edge and off the
+top and bottom edges up to 40 um past the macros, and places them at
+single-track spacing on the rest. Without it, 1,466 of the 2,212 pins of
+``ura_rty`` were placed beside the macros.
 
 The SRAM macros bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` up as vertical
 Metal4 bars. ``VDD!`` covers the lower 60% of the macro and ``VDDARRAY!`` the
@@ -386,6 +391,69 @@ On ``ura_rty`` that was 1,226 failing hold endpoints after the clock tree, down
 to -1.09 ns, and the repair stopped at the default cap of 20% of the instance
 count with -0.73 ns left. ``syn/repair.tcl`` raises the cap to 60%. No timing
 exception was added.
+
+Gate-level checks
+-----------------
+
+Two targets simulate a synthesized netlist, outside CI. Both take the cell
+models from the PDK's ``sg13g2_stdcell`` Verilog folder and the SRAM models
+from ``dv/sram``. The cell models are copied into ``build/gls`` without their
+specify blocks, because their flops read delayed copies of the clock, data and
+reset that only the timing checks drive, and Icarus leaves those nets floating.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - target
+     - what it runs
+   * - ``make gls``
+     - the top-level testbench (``GLS_TEST``, default ``read_single``) with
+       both adapters built from the netlist of ``make synth``
+   * - ``make gls GLS_UNIT=ura_rty GLS_NETLIST=...``
+     - the same, with only that unit taken from the netlist and the rest of
+       both adapters from the RTL
+   * - ``make gls-x``
+     - Icarus Verilog reset check of the ``ura_top`` netlist (below)
+   * - ``make gls-x GLS_UNIT=ura_rty GLS_NETLIST=...``
+     - the same check on a ``ura_rty`` netlist alone
+
+The testbench reads only the packages of the RTL in the first form, and the
+checkers bound into the RTL are left out (in the second form only the checker
+of the netlist unit). The netlist has no ``FORMAT`` parameter, so it runs in
+the default format, and a test of the dense format does not apply.
+
+``make gls-x`` starts every flop and every SRAM word at X, holds ``rst_n`` low
+for 8 cycles, releases it and clocks 400 cycles at 64 MHz. All inputs are held
+at zero and all ready inputs at one. From the second cycle after release it
+checks before every rising edge that every valid, ready and interrupt output,
+``apb_pslverr`` and all 576 bits of ``phy_tx_data`` are 0 or 1. Data outputs
+may carry X from unwritten SRAM words and are only listed. The ``ura_rty``
+variant checks the valid, credit and event outputs of the unit, its receive
+sequence number and its credit block in the same way, with the lanes active.
+With ``+no_reset`` the testbench never asserts ``rst_n``, and the check must
+fail. We use it to show that X reaches the checked outputs at all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 20 38
+
+   * - run
+     - netlist
+     - result
+   * - ``make gls-x GLS_UNIT=ura_rty``
+     - ``ura_rty`` as synthesized
+     - pass, 3,980 checks over 398 cycles, none unknown
+   * - the same with ``+no_reset``
+     - ``ura_rty`` as synthesized
+     - fails as it must, 1,194 of 3,980 checks unknown
+   * - ``make gls GLS_UNIT=ura_rty``, ``read_single``, seed 1
+     - ``ura_rty`` as synthesized, both adapters
+     - pass
+   * - the same build, ``nak_oldest_wrap``, ``replay_timeout`` and
+       ``nak_during_replay``, seed 1 each
+     - ``ura_rty`` as synthesized, both adapters
+     - pass (63, 3 and 79 flits replayed from A to B)
 
 What was not run
 ----------------
