@@ -392,6 +392,57 @@ to -1.09 ns, and the repair stopped at the default cap of 20% of the instance
 count with -0.73 ns left. ``syn/repair.tcl`` raises the cap to 60%. No timing
 exception was added.
 
+Layout results
+~~~~~~~~~~~~~~
+
+``ura_rty`` was run four times, all from the same RTL commit. The first run
+stopped in macro placement, where the macro placer found no tiling. The second
+stacked the macros with 40 um channels. Its clock tree step stopped at the
+repair buffer cap, and after ``syn/repair.tcl`` was added it was resumed, but
+the global router had not converged after about 30 minutes of congestion
+iterations and the run was stopped. The third spread the channels and was
+stopped in global placement when we found most of the pins beside the macro
+field. The fourth keeps the pins away from the macros, and its global route
+had no overflow on any layer (Metal3 at 32% usage, the highest).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - ``make pnr TOP=ura_rty``, fourth run
+     - step
+     - figure
+   * - cells
+     - synthesis
+     - 4,384 standard cells and 8 SRAM macros, 448,000 um2 with the macros
+   * - core
+     - floorplan
+     - 1,129 um square, 2,210 pins, 36% utilization with the macros
+   * - power grid
+     - floorplan
+     - every ``VDD`` and ``VSS`` shape connected
+   * - cells after repair
+     - clock tree
+     - 8,969, with 1,846 hold buffers, 39% utilization
+   * - worst setup slack
+     - clock tree
+     - 0.098 ns (``lan_all_active`` to ``rty_itg_flit_t3``, input to output)
+   * - worst hold slack
+     - clock tree
+     - 0.202 ns
+   * - design rule checks
+     - clock tree
+     - 8 nets over their maximum capacitance, 1 over the fanout limit
+   * - worst setup slack
+     - global route, after repair
+     - 0.017 ns, 43 endpoints repaired, then hold repair of 490 endpoints
+       (SRAM data pins again, from -0.42 ns)
+
+The tightest setup paths of ``ura_rty`` run from an input port through the
+unit to an output port, such as ``lan_all_active`` to ``rty_itg_flit_t3``,
+which leaves 6.25 ns for the logic and wires of the unit between the two 30%
+budgets. These paths do not fail, but they have no margin to spare.
+
 Gate-level checks
 -----------------
 
@@ -458,8 +509,15 @@ fail. We use it to show that X reaches the checked outputs at all.
 What was not run
 ----------------
 
-Only synthesis and pre-placement timing were run. There was no floorplan,
-placement, clock tree, routing or parasitic extraction, no hold repair, no
-typical corner and no gate-level simulation of the netlist. At 719,000 cells
-and 11.5 mm2 the design is far past the size that the flow routes as one block,
-so a layout run will have to go unit by unit or at reduced sizes.
+Only ``ura_rty`` was laid out. ``ura_itg``, ``ura_fmt`` and ``ura_vc`` were not
+started, and neither were the sub-module runs meant for ``ura_prs``,
+``ura_lan`` and ``ura_ports``, because the ``ura_rty`` runs took the time
+available on a shared machine. There was no typical corner, no IR drop
+analysis, no metal fill, and no DRC or LVS in KLayout.
+
+The whole-design netlist was not available in time, so ``make gls`` and
+``make gls-x`` were not run on ``ura_top``. A build of ``make gls`` on it would
+also be large: the Verilator model of the 4,400-cell ``ura_rty`` netlist alone
+is 3 MB of C++, and ``ura_top`` has about 160 times as many cells. The reset
+check and the top-level tests above were run with only ``ura_rty`` as a
+netlist.
