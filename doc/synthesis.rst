@@ -441,7 +441,10 @@ had no overflow on any layer (Metal3 at 32% usage, the highest).
 The tightest setup paths of ``ura_rty`` run from an input port through the
 unit to an output port, such as ``lan_all_active`` to ``rty_itg_flit_t3``,
 which leaves 6.25 ns for the logic and wires of the unit between the two 30%
-budgets. These paths do not fail, but they have no margin to spare.
+budgets. After the clock tree that path holds four hold delay cells (2.6 ns),
+put there for the hold checks of the SRAM inputs that share its nets, and only
+7 logic levels. These paths do not fail, but they have no margin to spare, and
+a flop on ``lan_all_active`` inside the unit would remove them.
 
 Gate-level checks
 -----------------
