@@ -435,16 +435,47 @@ had no overflow on any layer (Metal3 at 32% usage, the highest).
      - 8 nets over their maximum capacitance, 1 over the fanout limit
    * - worst setup slack
      - global route, after repair
-     - 0.017 ns, 43 endpoints repaired, then hold repair of 490 endpoints
-       (SRAM data pins again, from -0.42 ns)
+     - 0.017 ns, 43 endpoints repaired
+   * - worst hold slack
+     - global route, during repair
+     - -0.137 ns after 250 repair passes, from -0.42 ns on 490 endpoints
+       (SRAM data pins again)
+
+The fourth run had not reached detailed routing when these notes were
+written, so there is no DRC count, no unrouted net count and no slack after
+extraction for any module yet. ``syn/pnr_report.py`` prints them once the run
+is finished and fails until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - module
+     - make target
+     - result
+   * - ``ura_rty``
+     - ``make pnr TOP=ura_rty``
+     - not finished, best figures as in the table above (hold still
+       negative in the global route repair)
+   * - ``ura_itg``
+     - ``make pnr TOP=ura_itg``
+     - not run
+   * - ``ura_fmt``
+     - ``make pnr TOP=ura_fmt``
+     - not run
+   * - ``ura_vc``
+     - ``make pnr TOP=ura_vc``
+     - not run
+   * - ``ura_prs``, ``ura_lan``, ``ura_ports``
+     - ``make pnr TOP=<sub-module>``
+     - not run, and the sub-modules have not been chosen
 
 The tightest setup paths of ``ura_rty`` run from an input port through the
 unit to an output port, such as ``lan_all_active`` to ``rty_itg_flit_t3``,
 which leaves 6.25 ns for the logic and wires of the unit between the two 30%
 budgets. After the clock tree that path holds four hold delay cells (2.6 ns),
 put there for the hold checks of the SRAM inputs that share its nets, and only
-7 logic levels. These paths do not fail, but they have no margin to spare, and
-a flop on ``lan_all_active`` inside the unit would remove them.
+7 logic levels. These paths do not fail, but they have no margin to spare.
 
 Gate-level checks
 -----------------
