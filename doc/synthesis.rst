@@ -307,9 +307,11 @@ lists can be named, and the file list that holds it is read behind
 parameters, which may differ from those it gets inside its unit. The second
 lays out ``ura_rty``, ``ura_itg``, ``ura_fmt`` and ``ura_vc`` in turn, smallest
 first. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
-finished step. Each run ends with ``syn/pnr_report.py``, which prints the table
-below from the flow's reports and fails when a report or a figure is missing or
-cannot be read, or when a module misses its targets.
+finished step. Each run ends with ``syn/pnr_report.py``, which reads the
+flow's reports and prints the cells, macros, area, utilization, worst setup and
+hold slack at each corner, router DRC count and unrouted nets of the module. It
+fails when a report or a figure is missing or cannot be read, or when a module
+misses its targets (any negative slack, DRC or unrouted net).
 
 Every port of a unit gets the 30% input or output delay of the SDC, which is
 stricter than the unit sees inside ``ura_top`` wherever a port is driven by a
