@@ -26,4 +26,15 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $out "unrouted_nets $unrouted"
+
+# Standard cells without fill and decap cells, which carry no logic
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] != "BLOCK" && ![$master isFiller]
+      && ![regexp {^sg13g2_(fill|decap)} [$master getName]]} {
+    incr cells
+  }
+}
+puts $out "logic_cells $cells"
 close $out

@@ -38,7 +38,6 @@ def module_figures(work):
 
     figures = {
         "module": module,
-        "cells": metric(finish, "finish__design__instance__count__stdcell", finish_path),
         "macros": metric(finish, "finish__design__instance__count__macros", finish_path),
         "area": metric(finish, "finish__design__instance__area", finish_path),
         "util": metric(finish, "finish__design__instance__utilization", finish_path),
@@ -60,9 +59,13 @@ def module_figures(work):
         if match:
             figures["unrouted"] = int(match[1])
             continue
+        match = re.fullmatch(r"logic_cells ([0-9]+)", line)
+        if match:
+            figures["cells"] = int(match[1])
+            continue
         raise ReportError(f"{corners_path}: cannot parse '{line}'")
     wanted = [f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
-    for key in wanted + ["unrouted"]:
+    for key in wanted + ["unrouted", "cells"]:
         if key not in figures:
             raise ReportError(f"{corners_path}: no {key.replace('_', ' at ')}")
 
