@@ -33,7 +33,7 @@ COV_DIR := $(BUILD)/coverage
 VL_COV := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/data/$(1).dat)
 
-.PHONY: all lint elab test test-one regress units unit coverage formal synth model mutants mutants-draw clean
+.PHONY: all lint elab test test-one regress units unit coverage formal synth pnr gls gls-x model mutants mutants-draw clean
 
 all: lint test elab
 
@@ -116,6 +116,56 @@ formal:
 # Synthesis and timing on IHP SG13G2, outside CI
 synth:
 	$(MAKE) -C syn synth
+
+# Layout of one module (TOP=ura_rty) or of the module list, outside CI
+pnr:
+	$(MAKE) -C syn pnr $(if $(TOP),TOP=$(TOP))
+
+# Gate-level checks of the synthesized ura_top, outside CI. The cell models
+# lose their specify blocks, whose delayed copies of the flop inputs Icarus
+# does not drive.
+PDK_ROOT ?= /opt/pdk
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_NETLIST ?= $(BUILD)/syn/ura_top/results/ihp-sg13g2/ura_top/base/1_2_yosys.v
+GLS_TEST ?= read_single
+CELL_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GLS_CELLS := $(BUILD)/gls/sg13g2_stdcell_functional.v
+
+$(GLS_CELLS): $(CELL_V)/sg13g2_stdcell.v
+	mkdir -p $(dir $@)
+	sed -e '/^\s*specify/,/^\s*endspecify/d' -e 's/delayed_//g' $< > $@
+
+# Both adapters of the top-level testbench run as netlists. The testbench
+# reads only the packages of the RTL, the checkers bound into the RTL are left
+# out, and the FORMAT parameter has no pin on the netlist, which keeps the
+# default format. With GLS_UNIT set (GLS_UNIT=ura_rty), only that unit is a
+# netlist and the rest of both adapters is RTL, without that unit's checker.
+GLS_UNIT ?=
+GLS_RTL = $(if $(GLS_UNIT),$(shell sh syn/expand_filelist.sh $(RTL_F) | \
+	grep -v '/$(GLS_UNIT)\.sv$$'),$(shell sh syn/expand_filelist.sh $(RTL_F) | grep '_pkg\.sv$$'))
+GLS_TB_FILES = $(shell grep -v $(if $(GLS_UNIT),'^dv/sva/$(GLS_UNIT)_checker\.sv$$','^dv/sva/') $(TB_F))
+GLS_DIR = $(BUILD)/gls/tb$(if $(GLS_UNIT),_$(GLS_UNIT))
+
+$(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_SIM) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
+		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
+		$(GLS_NETLIST) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
+
+gls: $(GLS_DIR)/Vtb_top
+	$< +TEST=$(GLS_TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# The reset check runs on ura_top, or with GLS_UNIT=ura_rty on that unit alone
+GLS_X_TB = tb_gls_reset$(if $(GLS_UNIT),_$(patsubst ura_%,%,$(GLS_UNIT)))
+GLS_X_LOG = $(BUILD)/gls/$(GLS_X_TB).log
+
+gls-x: $(GLS_CELLS)
+	@test -f $(GLS_NETLIST) || (echo "no netlist at $(GLS_NETLIST), run make synth"; exit 1)
+	$(IVERILOG) -g2012 -o $(BUILD)/gls/$(GLS_X_TB).vvp -s $(GLS_X_TB) rtl/common/ura_pkg.sv \
+		-f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $(GLS_NETLIST) dv/gls/$(GLS_X_TB).sv
+	$(VVP) -n $(BUILD)/gls/$(GLS_X_TB).vvp | tee $(GLS_X_LOG)
+	grep -q '^PASS' $(GLS_X_LOG)
 
 # Murphi protocol models, outside CI
 model:

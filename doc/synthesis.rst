@@ -291,28 +291,290 @@ gave -7.610 ns as synthesized and 2.142 ns buffered, with ``frame_start_r5``
 driving the window and type multiplexers. The parser does not yet meet timing
 without repair buffering.
 
-Runs in progress
-----------------
+Runs on the current RTL
+-----------------------
 
-``make -C syn synth NUM_CORES=4`` on commit ``05ad41e`` (``LANE_CORR`` as a
-population count, the restructured stream ports) was stopped after 55 minutes
-in the Yosys sharing pass. The run was started again with ``-noshare`` as
-``make -C syn synth NUM_CORES=4 RTL_REV=66d2c51``, which adds the registered
-presence flags and strip selects of the parser FIFO (see the parser notes).
-It passed the coarse and fine steps, and ABC had mapped ``ura_fmt`` (about 20
-minutes) and was mapping ``ura_itg`` when these notes were written, on a
-machine loaded well past its eight cores. Its netlist and
-``sta_summary.txt`` will be in ``build/syn/ura_top`` when it ends. Until then
-the ``LANE_CORR`` counters, the stream ports and the parser FIFO change have no
-timing figure, and the tables above stay those of ``c60ca77``.
+The whole design has not been synthesized on the current RTL. A run of
+``make -C syn synth`` on ``05ad41e`` stopped after 55 minutes in the Yosys
+sharing pass, which is now turned off (``-noshare``). Two later runs with
+``-noshare``, on ``66d2c51`` and on ``ca2c8b1``, were stopped before they
+wrote a netlist: the first ended inside ABC when the machine was restarted
+under it, and the second was killed for memory after 31 minutes, on a
+machine shared with many other builds. The ``LANE_CORR`` counters, the stream
+ports, the parser FIFO's registered flags and the lanes transmit changes
+therefore have no timing figure, and the tables above stay those of
+``c60ca77``.
+
+Layout
+------
+
+The whole design is far past the size that the flow routes as one block in
+the time we have, so we lay it out unit by unit. Each run places and routes one
+module on its own, with its own SRAM macros where it has them, from the same
+configuration and constraints as synthesis. A unit of up to about 80,000 cells
+is laid out whole. A larger unit (``ura_prs``, ``ura_lan``, ``ura_ports``) is
+meant to be laid out as its largest sub-modules, each under that size. From the
+repository root::
+
+   make pnr TOP=ura_rty
+   make pnr
+
+The first lays out one module in ``build/pnr/ura_rty``. Any module of the file
+lists can be named, and the file list that holds it is read behind
+``rtl/common/common.f``. A sub-module laid out alone keeps its default
+parameters, which may differ from those it gets inside its unit. The second
+lays out ``ura_rty``, ``ura_itg``, ``ura_fmt`` and ``ura_vc`` in turn, smallest
+first. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
+finished step. Each run ends with ``syn/pnr_report.py``, which reads the
+flow's reports and prints the cells, macros, area, utilization, worst setup and
+hold slack at each corner, router DRC count and unrouted nets of the module. It
+fails when a report or a figure is missing or cannot be read, or when a module
+misses its targets (any negative slack, DRC or unrouted net).
+
+Every port of a unit gets the 30% input or output delay of the SDC, which is
+stricter than the unit sees inside ``ura_top`` wherever a port is driven by a
+flop, and a path that runs from an input port straight to an output port has
+only 40% of the cycle.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+``syn/pnr.mk`` reads ``syn/config.mk`` and adds the layout settings, so there
+is one configuration for every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - setting
+     - value
+     - reason
+   * - ``CORE_UTILIZATION``
+     - 35
+     - counts the macros as well, so a unit with SRAMs gets a larger core
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - leaves room for hold buffers and keeps the router out of congestion
+   * - ``MACRO_PLACEMENT_TCL``
+     - ``syn/macro_place.tcl``
+     - the macro placer found no tiling for the 785 um wide SRAMs
+   * - ``PDN_TCL``
+     - ``syn/pdn.tcl``
+     - platform grid plus the SRAM straps (below)
+   * - ``PRE_IO_PLACEMENT_TCL``
+     - ``syn/io_place.tcl``
+     - IO pins away from the SRAM columns (below)
+   * - ``POST_PDN_TCL``
+     - ``syn/pdn_check.tcl``
+     - ``check_power_grid`` on ``VDD`` and ``VSS``, which the flow leaves out
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/repair.tcl``
+     - raises the cap on repair buffers to 60% of the instances (below)
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2
+     - hold is repaired to 0.2 ns so that it survives extraction
+   * - ``SETUP_SLACK_MARGIN``, ``TNS_END_PERCENT``
+     - 0, 100
+     - setup repair goes on to the last failing endpoint
+   * - ``USE_FILL``
+     - 0
+     - metal density fill changes no timing and is left out
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr_corners.tcl``
+     - worst setup and hold slack at each corner after extraction, and the
+       count of unrouted nets
+
+Every SRAM has all its signal pins on its lower edge, and nothing routes across
+a macro below Metal5. ``syn/macro_place.tcl`` therefore stacks the macros in
+columns from the lower left corner of the core, all in the same orientation,
+and shares the spare height of a column out between the channels under the
+macros, with at least 40 um per channel (68 um on ``ura_rty``). Because a pin
+on the edges beside the macro field could reach the logic only through those
+channels, ``syn/io_place.tcl`` keeps the IO pins off the left edge and off the
+top and bottom edges up to 40 um past the macros, and places them at
+single-track spacing on the rest. Without it, 1,466 of the 2,212 pins of
+``ura_rty`` were placed beside the macros.
+
+The SRAM macros bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` up as vertical
+Metal4 bars. ``VDD!`` covers the lower 60% of the macro and ``VDDARRAY!`` the
+upper part, and both join ``VDD``. The core grid is the platform's (Metal1
+rails, TopMetal1 and TopMetal2 straps and ring). Over each macro ``syn/pdn.tcl``
+adds Metal5 straps, 2 um wide at a 10 um pitch, so that every bar of either
+supply is crossed by several straps of its net. The straps connect down to
+Metal4 and up to the TopMetal1 straps of the core grid. On ``ura_rty`` the check
+reports every shape of ``VDD`` and ``VSS`` connected, with about 3,300 Metal4 to
+Metal5 vias on ``VDD`` and 3,800 on ``VSS`` over the eight macros.
+
+The SRAM data and address pins need about 0.4 ns of hold at the fast corner,
+and a unit drives most of them from input ports whose minimum delay is zero.
+On ``ura_rty`` that was 1,226 failing hold endpoints after the clock tree, down
+to -1.09 ns, and the repair stopped at the default cap of 20% of the instance
+count with -0.73 ns left. ``syn/repair.tcl`` raises the cap to 60%. No timing
+exception was added.
+
+Layout results
+~~~~~~~~~~~~~~
+
+``ura_rty`` was run four times, all from the same RTL commit. The first run
+stopped in macro placement, where the macro placer found no tiling. The second
+stacked the macros with 40 um channels. Its clock tree step stopped at the
+repair buffer cap, and after ``syn/repair.tcl`` was added it was resumed, but
+the global router had not converged after about 30 minutes of congestion
+iterations and the run was stopped. The third spread the channels and was
+stopped in global placement when we found most of the pins beside the macro
+field. The fourth keeps the pins away from the macros, and its global route
+had no overflow on any layer (Metal3 at 32% usage, the highest).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - ``make pnr TOP=ura_rty``, fourth run
+     - step
+     - figure
+   * - cells
+     - synthesis
+     - 4,384 standard cells and 8 SRAM macros, 448,000 um2 with the macros
+   * - core
+     - floorplan
+     - 1,129 um square, 2,210 pins, 36% utilization with the macros
+   * - power grid
+     - floorplan
+     - every ``VDD`` and ``VSS`` shape connected
+   * - cells after repair
+     - clock tree
+     - 8,969, with 1,846 hold buffers, 39% utilization
+   * - worst setup slack
+     - clock tree
+     - 0.098 ns (``lan_all_active`` to ``rty_itg_flit_t3``, input to output)
+   * - worst hold slack
+     - clock tree
+     - 0.202 ns
+   * - design rule checks
+     - clock tree
+     - 8 nets over their maximum capacitance, 1 over the fanout limit
+   * - worst setup slack
+     - global route, after repair
+     - 0.017 ns, 43 endpoints repaired
+   * - worst hold slack
+     - global route, during repair
+     - -0.137 ns after 250 repair passes, from -0.42 ns on 490 endpoints
+       (SRAM data pins again)
+
+The fourth run had not reached detailed routing when these notes were
+written, so there is no DRC count, no unrouted net count and no slack after
+extraction for any module yet. ``syn/pnr_report.py`` prints them once the run
+is finished and fails until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - module
+     - make target
+     - result
+   * - ``ura_rty``
+     - ``make pnr TOP=ura_rty``
+     - not finished, best figures as in the table above (hold still
+       negative in the global route repair)
+   * - ``ura_itg``
+     - ``make pnr TOP=ura_itg``
+     - not run
+   * - ``ura_fmt``
+     - ``make pnr TOP=ura_fmt``
+     - not run
+   * - ``ura_vc``
+     - ``make pnr TOP=ura_vc``
+     - not run
+   * - ``ura_prs``, ``ura_lan``, ``ura_ports``
+     - ``make pnr TOP=<sub-module>``
+     - not run, and the sub-modules have not been chosen
+
+The tightest setup paths of ``ura_rty`` run from an input port through the
+unit to an output port, such as ``lan_all_active`` to ``rty_itg_flit_t3``,
+which leaves 6.25 ns for the logic and wires of the unit between the two 30%
+budgets. After the clock tree that path holds four hold delay cells (2.6 ns),
+put there for the hold checks of the SRAM inputs that share its nets, and only
+7 logic levels. These paths do not fail, but they have no margin to spare.
+
+Gate-level checks
+-----------------
+
+Two targets simulate a synthesized netlist, outside CI. Both take the cell
+models from the PDK's ``sg13g2_stdcell`` Verilog folder and the SRAM models
+from ``dv/sram``. The cell models are copied into ``build/gls`` without their
+specify blocks, because their flops read delayed copies of the clock, data and
+reset that only the timing checks drive, and Icarus leaves those nets floating.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - target
+     - what it runs
+   * - ``make gls``
+     - the top-level testbench (``GLS_TEST``, default ``read_single``) with
+       both adapters built from the netlist of ``make synth``
+   * - ``make gls GLS_UNIT=ura_rty GLS_NETLIST=...``
+     - the same, with only that unit taken from the netlist and the rest of
+       both adapters from the RTL
+   * - ``make gls-x``
+     - Icarus Verilog reset check of the ``ura_top`` netlist (below)
+   * - ``make gls-x GLS_UNIT=ura_rty GLS_NETLIST=...``
+     - the same check on a ``ura_rty`` netlist alone
+
+The testbench reads only the packages of the RTL in the first form, and the
+checkers bound into the RTL are left out (in the second form only the checker
+of the netlist unit). The netlist has no ``FORMAT`` parameter, so it runs in
+the default format, and a test of the dense format does not apply.
+
+``make gls-x`` starts every flop and every SRAM word at X, holds ``rst_n`` low
+for 8 cycles, releases it and clocks 400 cycles at 64 MHz. All inputs are held
+at zero and all ready inputs at one. From the second cycle after release it
+checks before every rising edge that every valid, ready and interrupt output,
+``apb_pslverr`` and all 576 bits of ``phy_tx_data`` are 0 or 1. Data outputs
+may carry X from unwritten SRAM words and are only listed. The ``ura_rty``
+variant checks the valid, credit and event outputs of the unit, its receive
+sequence number and its credit block in the same way, with the lanes active.
+With ``+no_reset`` the testbench never asserts ``rst_n``, and the check must
+fail. We use it to show that X reaches the checked outputs at all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 20 38
+
+   * - run
+     - netlist
+     - result
+   * - ``make gls-x GLS_UNIT=ura_rty``
+     - ``ura_rty`` as synthesized
+     - pass, 3,980 checks over 398 cycles, none unknown
+   * - the same with ``+no_reset``
+     - ``ura_rty`` as synthesized
+     - fails as it must, 1,194 of 3,980 checks unknown
+   * - ``make gls GLS_UNIT=ura_rty``, ``read_single``, seed 1
+     - ``ura_rty`` as synthesized, both adapters
+     - pass
+   * - the same build, ``nak_oldest_wrap``, ``replay_timeout`` and
+       ``nak_during_replay``, seed 1 each
+     - ``ura_rty`` as synthesized, both adapters
+     - pass (63, 3 and 79 flits replayed from A to B)
 
 What was not run
 ----------------
 
-Only synthesis and pre-placement timing were run, and on the current RTL not
-even those have finished (see above). No unit was synthesized with its
-sub-modules kept, so the size of the largest sub-modules is not known yet. There was no floorplan,
-placement, clock tree, routing or parasitic extraction, no hold repair, no
-typical corner and no gate-level simulation of the netlist. At 719,000 cells
-and 11.5 mm2 the design is far past the size that the flow routes as one block,
-so a layout run will have to go unit by unit or at reduced sizes.
+Only synthesis and pre-placement timing were run on the whole design, and
+on the current RTL not even those have finished. No unit was synthesized with
+its sub-modules kept, so the sizes of the largest sub-modules are not known.
+Only ``ura_rty`` was laid out. ``ura_itg``, ``ura_fmt`` and ``ura_vc`` were not
+started, and neither were the sub-module runs meant for ``ura_prs``,
+``ura_lan`` and ``ura_ports``, because the ``ura_rty`` runs took the time
+available on a shared machine. There was no typical corner, no IR drop
+analysis, no metal fill, and no DRC or LVS in KLayout.
+
+The whole-design netlist was not available in time, so ``make gls`` and
+``make gls-x`` were not run on ``ura_top``. A build of ``make gls`` on it would
+also be large: the Verilator model of the 4,400-cell ``ura_rty`` netlist alone
+is 3 MB of C++, and ``ura_top`` has about 160 times as many cells. The reset
+check and the top-level tests above were run with only ``ura_rty`` as a
+netlist.
