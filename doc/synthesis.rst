@@ -298,8 +298,8 @@ The whole design has not been synthesized on the current RTL. A run of
 ``make -C syn synth`` on ``05ad41e`` stopped after 55 minutes in the Yosys
 sharing pass, which is now turned off (``-noshare``). Two later runs with
 ``-noshare``, on ``66d2c51`` and on ``ca2c8b1``, were stopped before they
-wrote a netlist: the first ended inside ABC when the machine was restarted
-under it, and the second was killed for memory after 31 minutes, on a
+wrote a netlist: the first stopped inside ABC, its process gone,
+and the second was killed for memory after 31 minutes, on a
 machine shared with many other builds. The ``LANE_CORR`` counters, the stream
 ports, the parser FIFO's registered flags and the lanes transmit changes
 therefore have no timing figure, and the tables above stay those of
