@@ -134,6 +134,11 @@ module ura_prs_m25_miter
   always_comb assert (gold.frame_start_r5 || (gold.fifo_count_r5 != '0));
   always_comb assert (gold.frame_start_r5 || !gold.slot_nop_r5);
   always_comb assert (gold.u_fifo.count_q <= URA_PRS_COUNT_BITS'(URA_PRS_FIFO_DEPTH));
+  always_comb assert (gold.u_fifo.head_present == (gold.u_fifo.count_q != '0));
+  always_comb assert (gold.u_fifo.next_present == (gold.u_fifo.count_q > URA_PRS_COUNT_BITS'(1)));
+  always_comb
+    assert (gold.u_fifo.next_strip == {URA_PRS_STRIP_COPIES{
+      gold.u_fifo.next_present && gold.u_fifo.entry_q[1].credit}});
   always_comb assert (gold.slot_pos_r5 < gold.payload_bytes_r5);
   always_comb assert (!down_prev_q || (gold.frame_start_r5 && (gold.fifo_count_r5 == '0)));
   always_comb assert (fec_prev_q == gold.fec_mode_r5);
