@@ -314,6 +314,7 @@ package ura_tb_pkg;
   localparam int FORGE_LAST_WORD = 12;
 
   function automatic logic [31:0] forged_word(int lane, int count, bit training);
+    /* verilator no_inline_task */
     logic [31:0] word;
     word = {training ? TRAINING_TAG : NOTICE_TAG, 5'(lane), 3'b000, 8'(count), 8'h00};
     word[7:0] = lane_crc8(word);
@@ -321,6 +322,7 @@ package ura_tb_pkg;
   endfunction
 
   function automatic logic [7:0] forged_stream_byte(int index, int training_lane);
+    /* verilator no_inline_task */
     int chunk, position;
     logic [31:0] word;
     if (index < FORGE_FIRST_BYTES) begin
