@@ -551,80 +551,80 @@ specification does not say what they carry.
    * - ``degrade_16_to_8``
      - spares enabled, three lanes fail one at a time in each direction under
        traffic: two repairs onto the spares, then 8 lanes
-     - not yet run
+     - passes in the full regression
    * - ``degrade_8_to_4``
      - no spares, one failure (8 lanes) and then eight lanes at once (4 lanes)
        in each direction under traffic
-     - not yet run
+     - passes in the full regression
    * - ``repair_one_spare``
      - one spare enabled at random, one failure per direction, 16 lanes kept
-     - not yet run
+     - passes in the full regression
    * - ``repair_two_spares``
      - two failures per direction, one at a time, 16 lanes kept
-     - not yet run
+     - passes in the full regression
    * - ``fail_no_spare``
      - no spares, one failure per direction degrades it to 8 lanes
-     - not yet run
+     - passes in the full regression
    * - ``reversal``
      - both directions reversed, then each alone, then both at 8 lanes, with
        ``RX_REVERSED`` checked on both sides
-     - not yet run
+     - passes in the full regression
    * - ``reversal_repair``
      - both directions reversed, repairs in both, including transmit lane 0,
        which arrives next to the spares
-     - not yet run
+     - passes in the full regression
    * - ``skew_each_lane``
      - 3 cycles of skew on each of the 18 lanes in turn with the others at 0,
        and the reverse, at 16, 8 and 4 lanes
-     - not yet run
+     - passes in the full regression
    * - ``lane_fail_mid_replay``
      - ``MARKER_INTERVAL`` 8, ``MARKER_ERR_LIMIT`` 1, A->B at one ready in 8.
        A DATA flit and its first NAK are lost, and a lane fails while A
        replays the window. The last DATA flit before the recovery must be a
        replay short of the window end, and flits sent before must be sent
        again at 8 lanes after it (up to three attempts to place the failure)
-     - not yet run
+     - passes in the full regression
    * - ``recovery_full_queues``
      - host A stalls RREADY and memory A stalls ARREADY until side A's R and
        AR receive queues hold 64 and 16 records (counted from the wire), then
        a lane fails in each direction in turn
-     - not yet run
+     - passes in the full regression
    * - ``fec_change_active``
      - ``ura_link_up`` with FEC off at side A while ACTIVE with FEC on and
        reads in flight. Both sides must reach DOWN without the training
        timeout (``TRAIN_TIMEOUT`` 40,000), every read must complete, and the
        link then comes up with FEC off, latched, and carries traffic
-     - not yet run
+     - passes in the full regression
    * - ``tx_ready_throttle``
      - ready one cycle in 8, 4 and 2 and at random, with different patterns
        per direction, at 16, 8 and 4 lanes
-     - not yet run
+     - passes in the full regression
    * - ``bringup_ber``
      - 50 bring-ups with random errors at 1e-5 on every lane, each reaching
        ACTIVE at 16 lanes with every lane good and no return to DOWN
-     - not yet run
+     - passes in the full regression
    * - ``bringup_bit_errors``
      - the training and deskew word kinds and every distinct CONFIG word seen
        on one lane in a clean bring-up, and the first marker, each hit by one
        bit error in its own bring-up, which must reach ACTIVE at 16 lanes
        without DOWN
-     - not yet run
+     - passes in the full regression
    * - ``lane_corr_physical``
      - both directions reversed and a spare in use after a repair. Bit errors
        on transmit lane 16 and then on a random lane in use must move only
        ``LANE_CORR[17 - t]`` at the receiver, by exactly the damaged flits
-     - not yet run
+     - passes in the full regression
    * - ``peer_down_below_4``
      - no spares, A->B goes to 8 and then 4 lanes, then the last 4 fail with
        reads outstanding at both hosts. Both ``LINK_DOWN`` interrupts must
        rise within two marker periods of each other, and both hosts must see
        SLVERR
-     - not yet run
+     - passes in the full regression
    * - ``ber_marker_window``
      - 200,000 cycles of traffic at each width with random errors at 1e-5 on
        every lane, no recovery, every lane good, and some marker check
        failures counted
-     - not yet run
+     - passes in the full regression
    * - ``notice_payload_all_beats``
      - a 60,000-byte dense packet whose bytes put link-down notice words into
        flit words 1 to 12 (in rounds 2 and 3 a training word on one of
@@ -633,7 +633,7 @@ specification does not say what they carry.
        link-up request just after its own marker beat (rounds 1 and 2) or by
        a dead lane (round 3), three rounds each way. Neither side may read
        DOWN, and every transfer must be delivered
-     - not yet run
+     - fails (runs past the 10-minute wall-clock limit), listed in the known issues
    * - ``recovery_single_replay``
      - ``MARKER_INTERVAL`` 8, ``ACK_TIMEOUT`` 600, 0.256 Gb/s, reads both
        ways. An A->B lane dies with DATA flits unacknowledged. A must count
@@ -641,21 +641,20 @@ specification does not say what they carry.
        carry one, and neither side may count an ACK timeout. The test fails
        as a stimulus fault if A's ACK-less time is not over ``ACK_TIMEOUT``
        or its part outside training is not under it
-     - not yet run
+     - fails on its own stimulus check, listed in the known issues
 
 The peer bound in ``peer_down_below_4`` is two marker periods, the time in
 which a peer must recognize training words in a recovery, because
 ``doc/interface.rst`` gives no bound for DOWN.
 
-Three rules of these tests are not yet written in ``doc/interface.rst``,
-and the tests take them as follows. No flit payload may take a link DOWN.
-The ACK timer is held while a side is in RECOVERY, so a recovery causes
-exactly one replay, from the E the peer sends in CONFIG. A flit that the
-decoder flags counts in ``FEC_UNCORR`` only, and ``CRC_ERR`` counts only
-flits whose decode passed (or FEC off) and whose CRC failed. The notice
-test forges payload from the word format and the timing that the lanes
-unit notes give, and measures how many forged beats the receiver met while
-it recovered, so a stimulus that misses its window fails.
+The rules these tests check are now written in ``doc/interface.rst``. No
+flit payload may take a link DOWN. The ACK timer is held outside ACTIVE, so a
+recovery causes exactly one replay, from the E the peer sends in CONFIG. A
+flit that the decoder flags counts in ``FEC_UNCORR`` only, and ``CRC_ERR``
+counts only flits whose decode passed (or FEC off) and whose CRC failed. The
+notice test forges payload from the word format and the timing that the lanes
+unit notes give, and measures how many forged beats the receiver met while it
+recovered, so a stimulus that misses its window fails.
 
 Assertions
 ----------
@@ -1084,7 +1083,7 @@ Test plan
        while the link is ACTIVE, while one side trains alone (TRAIN) or past
        the slot limit, and ``IRQ_STATUS`` write-one-to-clear with ``irq``
        following status and enable
-     - not yet run
+     - passes in the full regression
    * - ``csr_counters``
      - exact counts of corrected symbols per way and per physical lane,
        NAKs and replays from errors the channel injects, the stream and
@@ -1096,7 +1095,7 @@ Test plan
        symbols of way 0 with zero syndromes, also with one other way corrected)
        or with FEC off in ``CRC_ERR``
        alone
-     - not yet run
+     - passes in the full regression
    * - ``reset_first_cycle``
      - each adapter held in reset with a transfer offered on every port
        (every ready and valid low, ``irq`` low, PHY words zero), then an AXI
@@ -1117,7 +1116,7 @@ Test plan
        marker beat, each at a random phase of the ready strobe. The latency
        to the PHY must stay within 6 + 2 (D - 1) cycles and from the PHY
        within 8 + (D - 1)
-     - not yet run
+     - fails next to a marker beat at D = 4 and 8, listed in the known issues
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
 With the parser finishing a flit in the same cycle as its last slot when NOP
