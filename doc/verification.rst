@@ -1490,26 +1490,18 @@ A covergroup name stands for all its bins.
 Figures
 ~~~~~~~
 
-The figures below come from ``make coverage`` over 43 runs, not a whole
-``make test``. They are seeds 1 and 2 of the unit testbenches ``itg``,
-``rty``, ``prs``, ``fmt``, ``fmtprs``, ``vc`` and ``lan``, seed 1 of
-``ports``, and seed 1 of 27 top-level tests in the default build. The
-``strm`` unit testbench, the second seeds and the other top-level tests were
-not run instrumented. Every cover point was hit except 14 bins of
-``cg_fmt_slot_offset``, which ``make coverage`` lists. The formatter misses
-the target because 96 points of ``rtl/fmt/ura_fmt_rom_pkg.sv`` were never hit.
-They lie in the ROM image functions that run only at elaboration, which
-are now excluded as listed above. The figures were measured before those
-exclusions and have not been measured again since.
-
-The misses of ``cg_fmt_slot_offset`` come from the covergroup, not from the
-traffic. In ``make unit UNIT=fmt SEED=1`` the covergroup saw only slots placed
-first in a flit, although ``c_insert_crosses_flit``, which needs a straddling
-slot, was hit in the same run. The clocked covergroup does not see the value
-of ``offset_class`` that goes with ``place_start``, so it should be sampled
-from an ``always_ff`` block through ``sample()`` instead. This has not been
-changed or built yet. ``ura_top.sv`` holds only
-connections and continuous assignments, so it has no points.
+The figures below come from ``make coverage`` after one whole ``make test``
+on the commit that added this section's sampling fix, 101 data files: every
+unit testbench on seeds 1 and 2 and every run of the default top-level
+build. Every unit meets the target. The covergroup ``cg_fmt_slot_offset`` is
+now sampled from a clocked block through ``sample()``, because the clocked
+form saw only slots placed first in a flit. Two of its 69 bins were never
+hit: a B slot and a joined stream slot (type 11) that end exactly at the end
+of a flit. Whether the formatter can place a joined slot that way, and which
+test could place a B slot there, has not been settled, so ``make coverage``
+fails on these two bins and is not yet part of CI. Every other cover point
+was hit. ``ura_top.sv`` holds only connections and continuous assignments,
+so it has no points.
 
 .. list-table::
    :header-rows: 1
@@ -1519,16 +1511,16 @@ connections and continuous assignments, so it has no points.
      - line points hit
      - branch points hit
    * - ``ports``
-     - 98.92% (184/186)
+     - 100.00% (184/184)
      - 100.00% (220/220)
    * - ``vc``
      - 100.00% (44/44)
      - 100.00% (58/58)
    * - ``fmt``
-     - 56.34% (80/142)
-     - 78.48% (124/158)
+     - 96.39% (80/83)
+     - 99.18% (121/122)
    * - ``prs``
-     - 100.00% (37/37)
+     - 100.00% (49/49)
      - 100.00% (48/48)
    * - ``itg``
      - 100.00% (21/21)
@@ -1537,8 +1529,8 @@ connections and continuous assignments, so it has no points.
      - 100.00% (46/46)
      - 93.75% (30/32)
    * - ``lan``
-     - 100.00% (161/161)
-     - 100.00% (158/158)
+     - 100.00% (162/162)
+     - 100.00% (160/160)
    * - ``common``
      - 100.00% (9/9)
      - 100.00% (20/20)
@@ -1546,5 +1538,9 @@ connections and continuous assignments, so it has no points.
      - no points
      - no points
    * - ``total``
-     - 90.09% (582/646)
-     - 94.94% (676/712)
+     - 99.50% (595/598)
+     - 99.56% (675/678)
+
+The points never hit are three lines and a branch of ``fmt_image`` and
+``fmt_count_max`` in ``rtl/fmt/ura_fmt_rom_pkg.sv`` and two ``else`` arms of
+``rtl/rty/ura_rty.sv`` (lines 370 and 446). They have not been looked into.
