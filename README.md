@@ -193,7 +193,8 @@ Known weaknesses:
   that to keep one replay per recovery.
 - The sequenced format set with FEC off sent 4 flits without a due credit
   block on seed 2 of the formatter and parser testbench, one more than it
-  allows. Not yet analysed.
+  allows. This happens only in the coverage-instrumented build (the plain
+  build passes), so an ordering race is suspected. Not yet analysed.
 - Tests whose stimulus does not yet reach their own preconditions:
   `recovery_single_replay`, `recovery_one_replay` (the recovery is too short
   against `ACK_TIMEOUT`) and `notice_payload_all_beats` (runs past the
