@@ -35,7 +35,7 @@ FILE_LISTS := $(if $(filter ura_top,$(TOP)),rtl/ura_top.f,rtl/common/common.f $(
 export URA_RESULTS := $(RESULTS)
 export URA_REPORTS := $(REPORTS)
 
-.PHONY: synth snapshot netlist timing pnr pnr-resume layout layout-resume clean
+.PHONY: synth snapshot netlist timing submodules pnr pnr-resume layout layout-resume clean
 
 synth: timing
 
@@ -64,6 +64,19 @@ timing: netlist
 	mkdir -p $(REPORTS)
 	cd $(SYN_BUILD) && $(OPENROAD) -no_init -exit \
 		-log $(REPORTS)/sta.log $(SYN_DIR)/sta.tcl
+
+# Generic-gate count of every sub-module of a unit, hierarchy kept, and the
+# five largest by their own cells. Run it on a unit, not on ura_top.
+SRAM_BLACKBOXES := $(foreach m,$(SRAM_MACROS),--blackboxed-module $(m))
+
+submodules: snapshot
+	cd $(SYN_BUILD) && yosys -q -p "read_slang -D SYNTHESIS -D URA_SRAM_MACROS --keep-hierarchy \
+		--ignore-assertions $(SRAM_BLACKBOXES) --top $(TOP) $$(tr '\n' ' ' < files.txt); \
+		hierarchy -top $(TOP); synth -top $(TOP) -noshare; tee -q -o submodules_stat.txt stat"
+	awk '/^=== design hierarchy/ { exit } /^=== / { name = $$2 } / cells$$/ && name != "$(TOP)" { \
+		print $$1, name; name = "" }' $(SYN_BUILD)/submodules_stat.txt | sort -rn | head -5 \
+		| tee $(SYN_BUILD)/submodules.txt
+	test -s $(SYN_BUILD)/submodules.txt
 
 # Layout of one module in build/pnr/<module>. Without TOP the modules of
 # PNR_MODULES are laid out in turn, smallest first.
