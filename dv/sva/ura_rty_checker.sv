@@ -23,8 +23,15 @@ module ura_rty_checker
     input logic replay_write_t3,
     input logic replay_read_t3,
     input logic replay_active_q,
-    input logic held_valid_q,
+    input logic held_valid,
     input logic [URA_SEQ_BITS-1:0] read_seq_q,
+    input logic out_valid_q,
+    input logic skid_valid_q,
+    input logic ram_en_q,
+    input logic ram_wr_q,
+    input logic [$clog2(URA_REPLAY_DEPTH)-1:0] ram_addr_q,
+    input ura_stored_flit_t ram_data_q,
+    input logic ram_read_live_q,
     input logic ack_expire,
     input logic [15:0] ack_timer_q,
     input logic [15:0] nak_timer_q,
@@ -37,6 +44,8 @@ module ura_rty_checker
     input ura_flit_hdr_t rx_hdr_r4,
     input logic rx_accept_r4
 );
+
+  localparam int unsigned INDEX_BITS = $clog2(URA_REPLAY_DEPTH);
 
   typedef logic [URA_SEQ_BITS-1:0] seq_t;
 
@@ -138,21 +147,61 @@ module ura_rty_checker
   a_nak_timer_recovery :
   assert property (@(posedge clk) disable iff (!rst_n) !lan_all_active |=> (nak_timer_q == '0));
 
-  // Single-port replay buffer
+  // Single-port replay buffer. One request per cycle, and every read finds
+  // the flit it asked for: the shadow below holds the sequence number of the
+  // last write that reached each entry.
+  seq_t ram_seq_q[URA_REPLAY_DEPTH];
+  seq_t read_want_q;
+
+  always_ff @(posedge clk) begin
+    if (ram_en_q && ram_wr_q) begin
+      ram_seq_q[ram_addr_q] <= ram_data_q[URA_SEQ_BITS-1:0];
+    end
+    if (replay_read_t3) begin
+      read_want_q <= replay_start ? replay_from : read_seq_q;
+    end
+  end
+
   a_replay_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(replay_write_t3 && replay_read_t3));
 
+  a_ram_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_read_live_q |-> ram_en_q && !ram_wr_q &&
+      ram_addr_q == read_want_q[INDEX_BITS-1:0] && ram_seq_q[ram_addr_q] == read_want_q);
+
+  // The RAM output changes only under a flit that is no longer waiting
+  a_ram_output_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_en_q && !ram_read_live_q |=> !out_valid_q);
+
+  // Replay queue: the RAM output, the skid register behind it and one read
+  // in flight, never more than two flits in all
+  a_replay_skid_order :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> out_valid_q);
+
+  a_replay_queue_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(out_valid_q && skid_valid_q && ram_read_live_q));
+
   // Replay state. N is frozen while a replay runs, and a replay with no flit
-  // held always has one left to read, so the last send ends it.
+  // queued always has one left to read, so the last send ends it.
   a_replay_held_active :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid_q |-> replay_active_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_valid || ram_read_live_q |-> replay_active_q);
 
   a_replay_frozen_next :
   assert property (@(posedge clk) disable iff (!rst_n) replay_active_q |-> !rty_fmt_take_t3);
 
   a_replay_flit_left :
   assert property (@(posedge clk) disable iff (!rst_n)
-      replay_active_q && !held_valid_q |-> read_seq_q != next_seq_q);
+      replay_active_q && !held_valid && !ram_read_live_q |-> read_seq_q != next_seq_q);
+
+  // A replay starts from the flit sent in the cycle before, whose write is
+  // still in the request register
+  c_replay_from_last_sent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      replay_start && ram_en_q && ram_wr_q && replay_from == seq_t'(next_seq_q - 1'b1));
 
   // A NAK names the oldest flit of a full window that wraps past 255
   c_nak_oldest_wrap_full :
@@ -184,8 +233,15 @@ bind ura_rty ura_rty_checker u_rty_checker (
     .replay_write_t3(replay_write_t3),
     .replay_read_t3(replay_read_t3),
     .replay_active_q(replay_active_q),
-    .held_valid_q(held_valid_q),
+    .held_valid(held_valid),
     .read_seq_q(read_seq_q),
+    .out_valid_q(out_valid_q),
+    .skid_valid_q(skid_valid_q),
+    .ram_en_q(ram_en_q),
+    .ram_wr_q(ram_wr_q),
+    .ram_addr_q(ram_addr_q),
+    .ram_data_q(ram_data_q),
+    .ram_read_live_q(ram_read_live_q),
     .ack_expire(ack_expire),
     .ack_timer_q(ack_timer_q),
     .nak_timer_q(nak_timer_q),

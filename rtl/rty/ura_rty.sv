@@ -99,18 +99,18 @@ module ura_rty
 
   logic nak_pending_q;
   logic replay_active_q;
-  logic held_valid_q;
+  logic held_valid;
   logic send_t3;
   logic nak_due_t3;
   logic nak_send_t3;
   logic replay_send_t3;
+  logic offer_t3;
   logic take_t3;
   logic credit_insert_t3;
   ura_flit_hdr_t tx_hdr_t3;
   ura_payload_t tx_body_t3;
   ura_payload_t tx_payload_t3;
   ura_payload_t payload_mask;
-  stored_flit_t store_flit_t3;
   stored_flit_t replay_flit_t3;
 
   assign payload_mask = (lan_all_fec_mode == URA_FEC_SSC3) ?
@@ -122,9 +122,10 @@ module ura_rty
   // that the peer E starts.
   assign send_t3 = lan_all_active && lan_rty_ready_t3;
   assign nak_send_t3 = send_t3 && nak_due_t3;
-  assign replay_send_t3 = send_t3 && !nak_pending_q && !lan_rty_peer_valid && held_valid_q;
-  assign take_t3 = send_t3 && !nak_pending_q && !replay_active_q && !lan_rty_peer_valid &&
+  assign replay_send_t3 = send_t3 && !nak_pending_q && !lan_rty_peer_valid && held_valid;
+  assign offer_t3 = !nak_pending_q && !replay_active_q && !lan_rty_peer_valid &&
       fmt_rty_valid_t3 && window_open;
+  assign take_t3 = send_t3 && offer_t3;
 
   // The peer E in CONFIG asks for the same replay as a NAK would, so a NAK
   // still pending when the link comes back from RECOVERY is withdrawn
@@ -133,6 +134,9 @@ module ura_rty
   assign rty_lan_valid_t3 = lan_all_active;
   assign rty_fmt_take_t3 = take_t3;
 
+  // The flit is built from the offer, not the take. Lanes reads the flit and
+  // the idle flag only in a cycle it takes them, and this keeps
+  // lan_all_active and lan_rty_ready_t3 off the path to integrity.
   always_comb begin
     tx_hdr_t3.ack = ack_t'(expected_seq_q);
     tx_hdr_t3.seq = expected_seq_q;
@@ -140,11 +144,11 @@ module ura_rty
     tx_body_t3 = '0;
     if (nak_due_t3) begin
       tx_hdr_t3.flit_type = URA_FLIT_NAK;
-    end else if (held_valid_q && !lan_rty_peer_valid) begin
+    end else if (held_valid && !lan_rty_peer_valid) begin
       tx_hdr_t3.seq = replay_flit_t3.hdr.seq;
       tx_hdr_t3.flit_type = replay_flit_t3.hdr.flit_type;
       tx_body_t3 = replay_flit_t3.payload;
-    end else if (take_t3) begin
+    end else if (offer_t3) begin
       tx_hdr_t3.seq = next_seq_q;
       tx_hdr_t3.flit_type = fmt_rty_credit_t3 ? URA_FLIT_DATA_CREDIT : URA_FLIT_DATA;
       tx_body_t3 = fmt_rty_payload_t3 & payload_mask;
@@ -165,34 +169,131 @@ module ura_rty
   // ---------------------------------------------------------------------------
   // Replay buffer
 
+  typedef logic [INDEX_BITS-1:0] index_t;
+
   seq_t read_seq_q;
   logic replay_start;
   logic replay_stop;
+  logic replay_flush;
   seq_t replay_from;
   logic replay_write_t3;
   logic replay_read_t3;
+  logic replay_start_read;
+  logic replay_next_read;
+  logic replay_end;
+  logic [1:0] replay_queued;
+  logic replay_room;
+  index_t replay_index;
+  stored_flit_t store_flit_t3;
 
-  // Reads run one flit slot ahead, and we rely on the wrapper keeping its read
-  // data until the next access to hold the flit until lanes takes it. New data
-  // waits for the replay to end, so no write can land between a read and its use.
+  logic ram_en_q;
+  logic ram_wr_q;
+  index_t ram_addr_q;
+  stored_flit_t ram_data_q;
+  logic ram_read_live_q;
+  stored_flit_t ram_rd_data;
+  logic out_valid_q;
+  logic skid_valid_q;
+  stored_flit_t skid_flit_q;
+  logic skid_load;
+
+  // Every RAM pin comes from the request register, so each access reaches the
+  // RAM one cycle after it is decided, and its read data one cycle after that.
+  // Writes and reads share the register in the order they were decided, which
+  // puts the write of flit N at the RAM before any read that could name it. A
+  // write is decided only with no replay running and a read only while one
+  // runs, so there is one request per cycle.
+  assign store_flit_t3.hdr.ack = '0;
+  assign store_flit_t3.hdr.seq = next_seq_q;
+  assign store_flit_t3.hdr.flit_type = fmt_rty_credit_t3 ? URA_FLIT_DATA_CREDIT : URA_FLIT_DATA;
+  assign store_flit_t3.payload = fmt_rty_payload_t3 & payload_mask;
+
+  // Replay flits wait at the RAM output, and one more in the skid register
+  // when lanes stalls with a read already under way. A read is issued while
+  // at most one flit would be left waiting after this cycle, which keeps one
+  // flit a cycle going out on a 16-lane link. The first read of a replay goes
+  // out with its start, unless that cycle writes new flit N.
+  assign replay_flush = replay_start || replay_stop;
+  assign replay_queued = 2'(out_valid_q) + 2'(skid_valid_q) + 2'(ram_read_live_q);
+  assign replay_room = (replay_queued - 2'(replay_send_t3)) <= 2'd1;
+  assign replay_start_read = replay_start && !take_t3;
+  assign replay_next_read = replay_active_q && !replay_flush && (read_seq_q != next_seq_q) &&
+      replay_room;
+
   assign replay_write_t3 = take_t3;
-  assign replay_read_t3 = replay_active_q && !replay_start && !replay_stop &&
-      (read_seq_q != next_seq_q) && (!held_valid_q || replay_send_t3);
+  assign replay_read_t3 = replay_start_read || replay_next_read;
+  assign replay_index = replay_start ? index_t'(replay_from) : index_t'(read_seq_q);
 
-  assign store_flit_t3.hdr = tx_hdr_t3;
-  assign store_flit_t3.payload = tx_body_t3;
+  assign held_valid = out_valid_q || skid_valid_q;
+  assign replay_flit_t3 = skid_valid_q ? skid_flit_q : ram_rd_data;
+  assign replay_end = replay_send_t3 && (read_seq_q == next_seq_q) && (replay_queued == 2'd1);
+
+  // Request register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_en_q <= 1'b0;
+      ram_wr_q <= 1'b0;
+    end else begin
+      ram_en_q <= replay_write_t3 || replay_read_t3;
+      ram_wr_q <= replay_write_t3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replay_write_t3 || replay_read_t3) begin
+      ram_addr_q <= replay_write_t3 ? index_t'(next_seq_q) : replay_index;
+    end
+    if (replay_write_t3) begin
+      ram_data_q <= store_flit_t3;
+    end
+  end
 
   ura_ram_1p #(
       .WIDTH(URA_STORED_BITS),
       .DEPTH(REPLAY_DEPTH)
   ) u_replay_ram (
       .clk(clk),
-      .en(replay_write_t3 || replay_read_t3),
-      .wr_en(replay_write_t3),
-      .addr(replay_write_t3 ? next_seq_q[INDEX_BITS-1:0] : read_seq_q[INDEX_BITS-1:0]),
-      .wr_data(store_flit_t3),
-      .rd_data(replay_flit_t3)
+      .en(ram_en_q),
+      .wr_en(ram_wr_q),
+      .addr(ram_addr_q),
+      .wr_data(ram_data_q),
+      .rd_data(ram_rd_data)
   );
+
+  // Read data in flight and waiting. A read that lands while the RAM output
+  // still holds an unsent flit moves that flit to the skid register first.
+  assign skid_load = ram_read_live_q && out_valid_q && !(replay_send_t3 && !skid_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_read_live_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (link_clear) begin
+      ram_read_live_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (replay_flush) begin
+      ram_read_live_q <= replay_start_read;
+      out_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      ram_read_live_q <= replay_next_read;
+      if (ram_read_live_q) begin
+        out_valid_q  <= 1'b1;
+        skid_valid_q <= skid_load;
+      end else if (replay_send_t3) begin
+        out_valid_q  <= skid_valid_q;
+        skid_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_load) begin
+      skid_flit_q <= ram_rd_data;
+    end
+  end
 
   // Send sequence number
   always_ff @(posedge clk or negedge rst_n) begin
@@ -210,24 +311,16 @@ module ura_rty
     if (!rst_n) begin
       replay_active_q <= 1'b0;
       read_seq_q <= '0;
-      held_valid_q <= 1'b0;
     end else if (link_clear) begin
       replay_active_q <= 1'b0;
       read_seq_q <= '0;
-      held_valid_q <= 1'b0;
     end else if (replay_start) begin
       replay_active_q <= 1'b1;
-      read_seq_q <= replay_from;
-      held_valid_q <= 1'b0;
-    end else if (replay_stop) begin
+      read_seq_q <= replay_from + seq_t'(replay_start_read);
+    end else if (replay_stop || replay_end) begin
       replay_active_q <= 1'b0;
-      held_valid_q <= 1'b0;
-    end else if (replay_read_t3) begin
-      read_seq_q   <= read_seq_q + 1'b1;
-      held_valid_q <= 1'b1;
-    end else if (replay_send_t3) begin
-      held_valid_q <= 1'b0;
-      replay_active_q <= (read_seq_q != next_seq_q);
+    end else if (replay_next_read) begin
+      read_seq_q <= read_seq_q + 1'b1;
     end
   end
 

@@ -328,6 +328,7 @@ module rty_link_formal
   tag_t oldest_tag;
   tag_t read_tag;
   seq_t read_distance;
+  seq_t replay_queued;
   logic a_is_data;
   logic a_nak_rcvd;
   logic a_nak_replays;
@@ -348,6 +349,8 @@ module rty_link_formal
   assign oldest_tag = sent_tag_q - tag_t'(a_unacked);
   assign read_distance = u_a.next_seq_q - u_a.read_seq_q;
   assign read_tag = sent_tag_q - tag_t'(read_distance);
+  assign replay_queued = seq_t'(u_a.out_valid_q) + seq_t'(u_a.skid_valid_q) +
+      seq_t'(u_a.ram_read_live_q);
   assign a_is_data = is_data(a_tx_hdr);
 
   // A good NAK whose E lies in [O, N) must start a replay there, and one naming N ends it
@@ -407,36 +410,63 @@ module rty_link_formal
         `SAFETY(a_tx_tag == replay_next_q);
       end
 
+      // Replay buffer port: one request per cycle, and a read reaches the
+      // RAM only after the write of the flit it names
+      `SAFETY(!(u_a.replay_write_t3 && u_a.replay_read_t3));
+      if (u_a.ram_read_live_q) begin
+        `SAFETY(u_a.ram_en_q && !u_a.ram_wr_q);
+        `SAFETY(u_a.ram_addr_q == INDEX_BITS'(read_tag - 1'b1));
+        `SAFETY(seq_matches(u_a.u_replay_ram.mem_q[u_a.ram_addr_q][URA_SEQ_BITS-1:0],
+                            read_tag - 1'b1));
+      end
+
       // Inductive strengthening: pointers
       `SAFETY(seq_t'(sent_tag_q) == u_a.next_seq_q);
       `SAFETY(seq_t'(delivered_tag_q) == u_b.expected_seq_q);
       `SAFETY(tag_t'(delivered_tag_q - oldest_tag) <= tag_t'(a_unacked));
       `SAFETY(u_a.expected_seq_q == '0);
       `SAFETY(u_b.next_seq_q == '0 && u_b.oldest_seq_q == '0);
-      `SAFETY(!u_b.replay_active_q && !u_b.held_valid_q);
+      `SAFETY(!u_b.replay_active_q && !u_b.held_valid && !u_b.ram_read_live_q && !u_b.ram_en_q);
 
-      // Inductive strengthening: replay state
-      `SAFETY(!u_a.held_valid_q || u_a.replay_active_q);
-      if (u_a.replay_active_q) begin
-        `SAFETY(int'(read_distance) + int'(u_a.held_valid_q) <= MAX_UNACKED);
-        `SAFETY(u_a.held_valid_q || read_distance != '0);
-        `SAFETY(replay_next_q == read_tag - tag_t'(u_a.held_valid_q));
+      // Inductive strengthening: replay queue
+      `SAFETY(!u_a.skid_valid_q || u_a.out_valid_q);
+      `SAFETY(replay_queued <= seq_t'(2));
+      `SAFETY(u_a.replay_active_q || replay_queued == '0);
+      `SAFETY(u_a.ram_read_live_q == (u_a.ram_en_q && !u_a.ram_wr_q));
+      if (u_a.ram_en_q && u_a.ram_wr_q) begin
+        `SAFETY(!u_a.out_valid_q);
+        `SAFETY(u_a.ram_addr_q == INDEX_BITS'(sent_tag_q - 1'b1));
+        `SAFETY(is_data(u_a.ram_data_q.hdr));
+        `SAFETY(seq_matches(u_a.ram_data_q.hdr.seq, sent_tag_q - 1'b1));
+        `SAFETY(u_a.ram_data_q.payload[TAG_LSB+:TAG_BITS] == sent_tag_q - 1'b1);
       end
-      if (u_a.held_valid_q) begin
-        `SAFETY(is_data(u_a.replay_flit_t3.hdr));
-        `SAFETY(seq_matches(u_a.replay_flit_t3.hdr.seq, read_tag - 1'b1));
-        `SAFETY(u_a.replay_flit_t3.payload[TAG_LSB+:TAG_BITS] == read_tag - 1'b1);
+      if (u_a.replay_active_q) begin
+        `SAFETY(int'(read_distance) + int'(replay_queued) <= MAX_UNACKED);
+        `SAFETY(replay_queued != '0 || read_distance != '0);
+        `SAFETY(replay_next_q == read_tag - tag_t'(replay_queued));
+      end
+      if (u_a.skid_valid_q) begin
+        `SAFETY(is_data(u_a.skid_flit_q.hdr));
+        `SAFETY(seq_matches(u_a.skid_flit_q.hdr.seq, replay_next_q));
+        `SAFETY(u_a.skid_flit_q.payload[TAG_LSB+:TAG_BITS] == replay_next_q);
+      end
+      if (u_a.out_valid_q) begin
+        `SAFETY(is_data(u_a.ram_rd_data.hdr));
+        `SAFETY(seq_matches(u_a.ram_rd_data.hdr.seq, replay_next_q + tag_t'(u_a.skid_valid_q)));
+        `SAFETY(u_a.ram_rd_data.payload[TAG_LSB+:TAG_BITS] ==
+                replay_next_q + tag_t'(u_a.skid_valid_q));
       end
 
       // Inductive strengthening: replay buffer holds every flit still in the
-      // window or still to be replayed
+      // window or still to be replayed, but for the newest while its write
+      // waits in the request register
       for (int unsigned distance = 1; distance <= MAX_UNACKED; distance++) begin
         tag_t entry_tag;
         logic live;
         entry_tag = sent_tag_q - tag_t'(distance);
-        live = (seq_t'(distance) <= a_unacked) ||
-            (u_a.replay_active_q &&
-             (distance <= int'(read_distance) + int'(u_a.held_valid_q)));
+        live = ((seq_t'(distance) <= a_unacked) ||
+                (u_a.replay_active_q && (distance <= int'(read_distance) + int'(replay_queued)))) &&
+            !(distance == 1 && u_a.ram_en_q && u_a.ram_wr_q);
         if (live) begin
           `SAFETY(is_data(u_a.u_replay_ram.mem_q[INDEX_BITS'(entry_tag)][HDR_BITS-1:0]));
           `SAFETY(seq_matches(

@@ -107,7 +107,7 @@ module tb_rty;
   int unsigned model_nak_timer[SIDES];
   int unsigned model_ack_timer[SIDES];
   logic model_replay[SIDES];
-  logic model_replay_first[SIDES];
+  int unsigned model_replay_wait[SIDES];
   int unsigned model_replay_seq[SIDES];
 
   // Per-cycle results, applied together at the clock edge
@@ -116,6 +116,7 @@ module tb_rty;
   logic cycle_error[SIDES];
   logic cycle_start[SIDES];
   logic cycle_stop[SIDES];
+  logic cycle_take[SIDES];
   int unsigned cycle_from[SIDES];
   logic cycle_oldest_load[SIDES];
   int unsigned cycle_unacked[SIDES];
@@ -201,7 +202,7 @@ module tb_rty;
       model_nak_timer[s] = 0;
       model_ack_timer[s] = 0;
       model_replay[s] = 1'b0;
-      model_replay_first[s] = 1'b0;
+      model_replay_wait[s] = 0;
       model_replay_seq[s] = 0;
       channel[s].delete();
       last_data_valid[s] = 1'b0;
@@ -252,6 +253,7 @@ module tb_rty;
     expect_take = send && !model_nak_pending[s] && !model_replay[s] && !peer_valid[s] &&
         fmt_valid[s] && (cycle_unacked[s] < WINDOW);
     check(fmt_take[s] == expect_take, $sformatf("side %0d take, expected %0b", s, expect_take));
+    cycle_take[s] = expect_take;
     if (send && fmt_valid[s] && !expect_take) stalls[s]++;
     if (!send) return;
 
@@ -276,8 +278,9 @@ module tb_rty;
             "side %0d first flit after CONFIG is type %0d, expected NULL", s, hdr.flit_type));
       check(hdr.seq == model_expected[s][7:0], "NULL carries E");
       expected_payload = '0;
-    end else if (model_replay[s] && model_replay_first[s] && hdr.flit_type == URA_FLIT_NULL) begin
-      // Replay buffer read in the first cycle of a replay
+    end else if (model_replay[s] && model_replay_wait[s] != 0 && hdr.flit_type == URA_FLIT_NULL) begin
+      // First replay read under way, one cycle longer when the replay starts
+      // in the cycle that writes a new flit
       check(hdr.seq == model_expected[s][7:0], "NULL carries E");
       expected_payload = '0;
     end else if (model_replay[s]) begin
@@ -506,10 +509,10 @@ module tb_rty;
       model_ack_timer[s]++;
     end
 
-    model_replay_first[s] = 1'b0;
+    if (model_replay_wait[s] != 0) model_replay_wait[s]--;
     if (cycle_start[s]) begin
       model_replay[s] = 1'b1;
-      model_replay_first[s] = 1'b1;
+      model_replay_wait[s] = cycle_take[s] ? 2 : 1;
       model_replay_seq[s] = cycle_from[s];
     end else if (cycle_stop[s]) begin
       model_replay[s] = 1'b0;
@@ -537,7 +540,7 @@ module tb_rty;
         peer_valid[s] = resume_due;
         peer_expected[s] = resume_due ? 8'(model_expected[1-s]) : 8'($urandom());
       end
-      if (resume_due && g_side[0].u_dut.held_valid_q) held_resumes++;
+      if (resume_due && g_side[0].u_dut.held_valid) held_resumes++;
       resume_due = 1'b0;
     end
 
@@ -921,7 +924,7 @@ module tb_rty;
       bump_channel[0] = round % URA_NUM_CHAN;
       repeat (3) step_cycle();
       waited = 0;
-      while (!g_side[0].u_dut.held_valid_q && waited < 200) begin
+      while (!g_side[0].u_dut.held_valid && waited < 200) begin
         step_cycle();
         waited++;
       end
