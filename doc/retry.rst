@@ -84,23 +84,12 @@ and DATA_CREDIT flit gets ``vc_rty_freed`` in payload bytes 0 to 6 at the same
 point, so a replayed flit always carries current values. With FEC on, payload
 bytes 52 to 57 are forced to zero, and flit bytes past the payload are always
 zero. Integrity adds CRC and FEC to ``rty_itg_flit_t3`` in the same cycle, so
-the multiplexer is kept to a select on flopped state and the take decision,
-with one more level for the credit block.
-
-A new DATA flit is written to the replay buffer at index ``N mod 64`` in the
-cycle it is sent. The stored word holds the header and the payload as the
-formatter gave it. The buffer is ``ura_ram_1p``, whose read data arrives one
-cycle after the read. A replay therefore reads entry R one flit slot ahead, and
-the RAM output holds the flit until lanes takes it. The next read is issued in
-the cycle the held flit is sent, so a 16-lane link replays one flit a cycle.
-The first cycle after a replay starts has no flit ready, and a NULL goes out if
-lanes asks for one. New data waits until the replay ends, which is what keeps
-reads and writes out of the same cycle.
-
-A replay always starts at a sequence number other than N, and N stays put while
-it runs. A replay with no flit held therefore always has a flit left to read,
-and the send of the flit read at N - 1 is what ends it. The replay state has no
-other way out, and the checker asserts the invariant instead.
+the multiplexer is kept to a select on flopped state and the offer of new data,
+with one more level for the credit block. The multiplexer picks new DATA when
+the formatter offers a flit that could be taken, whether or not lanes takes it
+in that cycle. Lanes looks at the flit and at ``rty_lan_idle_t3`` only in a
+cycle with ``lan_rty_ready_t3``, where offer and take agree, and this keeps
+``lan_all_active`` and ``lan_rty_ready_t3`` off the path to integrity.
 
 ``rty_fmt_credit_due`` is high when any channel's freed count has grown by a
 quarter of its queue depth since the last block sent, or when
@@ -108,6 +97,55 @@ quarter of its queue depth since the last block sent, or when
 the last block and some freed count differs from that block. Replayed flits
 and DATA_CREDIT flits do not count toward the interval, so a link whose counts
 stand still sends no blocks in DATA flits.
+
+Replay buffer
+-------------
+
+The replay buffer is ``ura_ram_1p``, one SRAM macro port behind a wrapper. All
+of its inputs (enable, write enable, address and write data) come from a
+request register in the unit, so no input port of the unit reaches a macro
+pin. An access therefore reaches the RAM one cycle after it is decided, and its
+read data comes one cycle after that.
+
+A new DATA flit leaves for integrity in the cycle it is taken. Its
+copy, the header and the payload as the formatter gave it, is loaded into the
+request register in that cycle and written at index ``N mod 64`` in the next.
+The flit itself sees no extra latency.
+
+A replay reads entry R into the request register, and the flit appears at the
+RAM output two cycles later. To keep one flit a cycle going out on a 16-lane
+link, reads run ahead of the sends. Up to two replay flits wait: one at the RAM
+output, which holds its data until the next access, and an older one in a skid
+register. A read is issued while at most one flit would still be waiting after
+the current cycle. If lanes stalls while a read is under way, the flit at the
+RAM output moves to the skid register as the new one lands, and the skid
+register goes out first. The first read of a replay is issued in the cycle the
+replay starts, so the first replayed flit is ready two cycles later and a NULL
+goes out if lanes asks for a flit in the cycle between. A NAK that arrives in
+the cycle a new flit is taken delays the first read by one cycle, since the
+write of that flit has the request register then.
+
+The one port gives two rules, which the checker and the formal proof assert:
+
+* **One access per cycle.** New data is taken only while no replay runs, and a
+  replay read is issued only while one runs, so the request register never
+  holds a write and a read together.
+* **A read follows the write of its entry.** Writes and reads pass through the
+  same register in the order they were decided. A read of entry X can only be
+  decided after flit X was taken, because R never passes N, so the write of X
+  reaches the RAM at least one cycle before the read. This holds for a NAK or
+  an ACK timeout that replays the flit sent in the cycle before, whose write is
+  still in the register when the replay starts.
+
+The RAM output is replaced only by a replay read. A write is decided only
+while no replay runs, when no flit waits at the output, and a start or stop
+drops the flits that wait.
+
+A replay always starts at a sequence number other than N, and N stays put while
+it runs. A replay with no flit waiting and no read under way therefore always
+has a flit left to read, and the send of the flit read at N - 1 is what ends
+it. The replay state has no other way out, and the checker asserts the
+invariant instead.
 
 Receive
 -------
@@ -154,7 +192,8 @@ order:
 #. No movement of O for ``ack_timeout`` cycles while flits are unacknowledged.
    The replay starts from O.
 
-A start restarts a replay under way and drops the flit held at the RAM output.
+A start restarts a replay under way and drops the flits that wait and the read
+under way.
 A NAK or CONFIG naming N itself ends a running replay instead, since the flit
 the peer asks for has not been sent yet. Flits that are acknowledged while a
 replay runs are still resent, and the peer drops them as duplicates. This keeps
@@ -298,7 +337,9 @@ flits from A's own receiver (so A's NAK-over-replay priority is covered only
 by the unit testbench), corruption of CONFIG, which training and lanes
 protect, and more than two link events per run. The pipeline model has no
 recovery, and its link is two registers deep where the real round trip is
-longer.
+longer. It reads the replay buffer in one cycle and has no request register
+and no skid register. Those, and the two rules of the single port, are covered
+by the formal proof and the unit testbench instead.
 
 Findings
 ~~~~~~~~
@@ -368,12 +409,20 @@ and a recovery empties it (harsher than the lanes unit, which finishes the
 flits it has taken). For every flit that leaves it the testbench
 checks that the block and the count of new DATA flits the sender used are the
 ones the wire has seen. ``dv/sva/ura_rty_checker.sv`` holds the window,
-pointer, accept, handshake, single-port, replay state, first-block and idle
-NULL assertions, and the unit-level part of the formal retry proof: every DATA
+pointer, accept, handshake, replay state, first-block and idle NULL
+assertions, and the unit-level part of the formal retry proof: every DATA
 flit sent lies in the window, a replay starts at a NAK's E or at O and counts
 up from there, and only flit E is accepted. It also asserts that both timers
 are zero and the ACK timer cannot expire in the cycle after any cycle outside
-ACTIVE. The formal proofs are described in the verification notes.
+ACTIVE. For the replay buffer it asserts the two rules of the single port, with
+a shadow of the sequence number last written at each entry to show that every
+read finds the flit it asked for, that the RAM output is never replaced under a
+waiting flit, and that no more than two replay flits wait or are read at once.
+A cover point records a replay that starts from the flit sent in the cycle
+before, while its write is still in the request register. The formal retry
+proof asserts the same two rules as immediate assertions, along with the
+contents of the request register, the skid register and the RAM output. The
+formal proofs are described in the verification notes.
 
 At the top level, ``recovery_one_replay`` has side B ask for a recovery
 while side A streams read data to it, with ``MARKER_INTERVAL`` at 16, so that

@@ -259,8 +259,9 @@ reads head and next from flops and no pointer drives the word multiplexers
 the parser table are now held in local flops, with one copy of the position per
 group of window shifter multiplexers. Only the parser has been synthesized on
 its own so far, by ``make -C syn synth TOP=ura_prs`` on the working tree with
-those changes.
-``ura_rty``, ``ura_fmt`` and ``ura_lan`` have not been run on their own.
+those changes. ``ura_rty`` was run by ``make -C syn synth TOP=ura_rty`` on the
+working tree with the replay buffer request register described in the retry
+notes. ``ura_fmt`` and ``ura_lan`` have not been run on their own.
 
 .. list-table::
    :header-rows: 1
@@ -278,6 +279,12 @@ those changes.
      - 5,147
      - -11.025
      - 4.263
+   * - ``ura_rty``
+     - 7,383
+     - 524,000
+     - 1,096
+     - 3.761
+     - 3.695
 
 As synthesized, 4,490 of the 5,147 parser endpoints fail, and every one of the
 ten worst paths starts at ``u_fifo.entry_q[1]``'s credit flag, which drives 929
@@ -290,6 +297,23 @@ loop has 5.0 ns of slack. Before the slot position was held in flops, the unit
 gave -7.610 ns as synthesized and 2.142 ns buffered, with ``frame_start_r5``
 driving the window and type multiplexers. The parser does not yet meet timing
 without repair buffering.
+
+In ``ura_rty`` every address, write data and enable pin of the eight replay
+buffer macros is driven by a flop of the request register. ``A_WEN`` and
+``A_REN`` pass one gate of the RAM wrapper, whose inputs are the enable and
+write enable flops, and the 38 data pins of the padding and the unused ACK
+field are tied off. Setup to the macro pins has 14.39 ns of slack, so the hold
+delay cells they need cost no setup margin elsewhere. With the ideal clock and
+before any hold repair, the worst hold slack at those pins is -0.274 ns at the
+fast corner (``A_DIN``, 0.383 ns required against 0.110 ns from the flop), and
+-0.045 ns at ``A_ADDR``. The enables meet hold. The hold line of
+``sta_summary.txt`` reports only the first path group, the ``rst_n`` removal
+checks (0.114 ns buffered), so these figures come from ``report_checks -to``
+the macro pins on the same database. ``lan_all_active`` now reaches only
+``rty_fmt_take_t3`` and ``rty_lan_valid_t3`` (5.494 ns buffered), and the
+deepest paths run from ``vc_rty_freed`` to ``rty_fmt_credit_due`` (3.695 ns)
+and from ``lan_rty_peer_valid`` to ``rty_itg_flit_t3`` (3.948 ns). The request
+register and the skid register hold 965 of the 1,096 flops.
 
 Runs on the current RTL
 -----------------------
@@ -490,12 +514,15 @@ is finished and fails until then.
      - ``make pnr TOP=<sub-module>``
      - not run, and the sub-modules have not been chosen
 
-The tightest setup paths of ``ura_rty`` run from an input port through the
+The tightest setup paths of ``ura_rty`` ran from an input port through the
 unit to an output port, such as ``lan_all_active`` to ``rty_itg_flit_t3``,
 which leaves 6.25 ns for the logic and wires of the unit between the two 30%
-budgets. After the clock tree that path holds four hold delay cells (2.6 ns),
-put there for the hold checks of the SRAM inputs that share its nets, and only
-7 logic levels. These paths do not fail, but they have no margin to spare.
+budgets. After the clock tree that path held four hold delay cells (2.6 ns),
+put there for the hold checks of the SRAM inputs that shared its nets, and
+only 7 logic levels. The layout runs above are of the RTL before the replay
+buffer request register. Since then no input port reaches a macro pin and
+``lan_all_active`` no longer reaches ``rty_itg_flit_t3``, but the layout has
+not been run again.
 
 Gate-level checks
 -----------------

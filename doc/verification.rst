@@ -1196,6 +1196,9 @@ counter on each side.
    * - replay order
      - the first replayed flit after a start carries the start's sequence
        number and the following ones count up from it
+   * - replay buffer port
+     - the request register never holds a write and a read together, and a
+       read reaches the RAM only after the write of the entry it names
    * - progress
      - once the channel stops failing, B accepts a flit within 20 cycles
        whenever A holds one that B has not accepted, and a formatter offer is
