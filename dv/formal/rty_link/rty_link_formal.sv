@@ -517,6 +517,9 @@ module rty_link_formal
       cover (u_a.replay_start && !a_nak_rcvd);
       cover (ab_send && a_is_data && !a_take);
       cover (b_prs_valid && delivered_tag_q == 8'd2);
+      cover (u_a.replay_start && u_a.ram_en_q && u_a.ram_wr_q &&
+             u_a.replay_from == seq_t'(u_a.next_seq_q - 1'b1));
+      cover (u_a.skid_valid_q && ab_send && a_is_data);
     end
   end
 
