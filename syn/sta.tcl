@@ -144,8 +144,17 @@ proc report_setup {tag out} {
 }
 
 proc report_hold {tag out} {
-  set path_end [lindex [find_timing_paths -path_delay min -corner fast -group_path_count 1] 0]
-  puts $out "== $tag: worst hold slack at the fast corner: [format_ns [get_property $path_end slack]] ns"
+  # One worst path per path group: the clock group holds the data and macro
+  # pins, the asynchronous group the rst_n removal checks
+  foreach path_end [find_timing_paths -path_delay min -corner fast -group_path_count 1 \
+                      -endpoint_path_count 1 -sort_by_slack] {
+    set pin [get_full_name [get_property $path_end endpoint]]
+    set kind data
+    if {[regexp {/RESET_B$} $pin]} {
+      set kind "rst_n removal"
+    }
+    puts $out "== $tag: worst hold slack at the fast corner, $kind: [format_ns [get_property $path_end slack]] ns at $pin"
+  }
   puts $out ""
 }
 
