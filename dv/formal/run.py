@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Runs every dv/formal/*/*.sby with sby in the build folder and prints one line per proof.
+"""Runs every task of every dv/formal/*/*.sby with sby in the build folder and prints one line per proof.
 
-Exits non-zero unless every proof (every task of a file with tasks) ends in PASS. A missing
-tool, an sby error, a time-out or an UNKNOWN status is a failure.
+Each line gives the status, mode, depth, engine, wall time and CPU time of one task. Exits
+non-zero unless every proof ends in PASS. A missing tool, an sby error or crash, a missing
+status file, a time-out and an UNKNOWN status are failures.
 """
 import argparse
 import glob
@@ -12,6 +13,9 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
 
 
 def config_value(text, key):
@@ -36,51 +40,65 @@ def descendants(pid):
     return found
 
 
-def stop(proc):
+def stop(proc, expired):
+    expired.set()
     for pid in [proc.pid] + descendants(proc.pid):
         try:
             os.kill(pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    proc.wait()
 
 
-def run_file(sby, build, timeout, jobs):
-    """Runs one .sby file and returns (proof, status, mode, depth) for each of its tasks.
+def run_task(sby, task, work, timeout):
+    """Runs one task of one .sby file and returns (status, seconds, cpu seconds).
 
-    sby runs in the folder of the .sby file, so its file paths are relative to that folder,
-    and its work folders go to the build folder.
+    Each task is its own sby process, so its CPU time is the usage of that process and
+    of the solvers below it. The work folder is removed first, so a status file left by
+    an earlier run is never read.
     """
+    shutil.rmtree(work, ignore_errors=True)
+    command = ["sby", "-f", "-d", work, sby] + ([task] if task else [])
+    start = time.monotonic()
+    with open(work + ".log", "w") as log:
+        proc = subprocess.Popen(command, cwd=os.path.dirname(sby), stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        expired = threading.Event()
+        timer = threading.Timer(timeout, stop, [proc, expired])
+        timer.start()
+        _, wait_status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(wait_status)
+    seconds = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    status_file = os.path.join(work, "status")
+    words = open(status_file).read().split() if os.path.exists(status_file) else []
+    status = words[0] if words else "ERROR"
+    if expired.is_set():
+        status = "TIMEOUT"
+    elif status == "PASS" and proc.returncode != 0:
+        status = "ERROR"
+    return status, seconds, cpu
+
+
+def proofs_of(sby):
+    """(proof, task, mode, depth, engine) for each task of one .sby file."""
     name = os.path.splitext(os.path.basename(sby))[0]
     tasks = subprocess.run(["sby", "--dumpdefaults", sby], capture_output=True, text=True).stdout.split()
-    proofs = [(f"{name}_{task}", task) for task in tasks] or [(name, None)]
-    prefix = os.path.join(build, name)
-    command = ["sby", "-f", "-j", str(jobs), "--prefix", prefix, sby] if tasks else ["sby", "-f", "-d", prefix, sby]
-    log = open(prefix + ".log", "w")
-    proc = subprocess.Popen(command, cwd=os.path.dirname(sby), stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-    try:
-        proc.wait(timeout=timeout)
-        ended = True
-    except subprocess.TimeoutExpired:
-        stop(proc)
-        ended = False
-    results = []
-    for proof, task in proofs:
+    found = []
+    for task in tasks or [None]:
         config = subprocess.run(["sby", "--dumpcfg", sby] + ([task] if task else []),
                                 capture_output=True, text=True).stdout
-        status_file = os.path.join(build, proof, "status")
-        status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
-        if not ended:
-            status = "TIMEOUT"
-        results.append((proof, status, config_value(config, "mode"), config_value(config, "depth")))
-    return results
+        engine = re.search(r"^\[engines\]\s*\n\s*(.+?)\s*$", config, re.M)
+        found.append((f"{name}_{task}" if task else name, task, config_value(config, "mode"),
+                      config_value(config, "depth"), engine.group(1) if engine else "-"))
+    return found
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one .sby file in seconds")
-    parser.add_argument("--jobs", type=int, default=2, help="tasks of one .sby file run at once")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one task in seconds")
+    parser.add_argument("--jobs", type=int, default=2, help="tasks run at once")
     parser.add_argument("proofs", nargs="*", help="run only these proof folders")
     args = parser.parse_args()
 
@@ -98,11 +116,21 @@ def main():
 
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
-    failed = 0
-    for sby in files:
-        for proof, status, mode, depth in run_file(sby, build, args.timeout, args.jobs):
-            print(f"{proof:24} {status:8} {mode:6} depth {depth}", flush=True)
-            failed += status != "PASS"
+    proofs = [(sby,) + proof for sby in files for proof in proofs_of(sby)]
+    start = time.monotonic()
+
+    def run(entry):
+        sby, proof, task, mode, depth, engine = entry
+        status, seconds, cpu = run_task(sby, task, os.path.join(build, proof), args.timeout)
+        print(f"{proof:24} {status:8} {mode:6} depth {depth:3} {engine:18} {seconds:7.0f} s {cpu:7.0f} s CPU",
+              flush=True)
+        return status, cpu
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run, proofs))
+    failed = sum(status != "PASS" for status, _ in results)
+    cpu = sum(cpu for _, cpu in results)
+    print(f"{len(results)} proofs in {time.monotonic() - start:.0f} s, {cpu:.0f} s CPU")
     print(f"{failed} of the proofs did not pass" if failed else "every proof passed")
     sys.exit(1 if failed else 0)
 
