@@ -26,6 +26,9 @@ module ura_prs_fifo_formal
   ura_prs_flit_t head_flit;
   ura_prs_flit_t next_flit;
   logic head_credit_next;
+  logic head_present;
+  logic next_present;
+  logic [URA_PRS_STRIP_COPIES-1:0] next_strip;
   logic [COUNT_BITS-1:0] count;
 
   ura_prs_fifo dut (
@@ -39,6 +42,9 @@ module ura_prs_fifo_formal
       .head_flit(head_flit),
       .next_flit(next_flit),
       .head_credit_next(head_credit_next),
+      .head_present(head_present),
+      .next_present(next_present),
+      .next_strip(next_strip),
       .count(count)
   );
 
@@ -166,6 +172,13 @@ module ura_prs_fifo_formal
     assert (clear_prev_q ? (count == '0)
         : (count == count_prev_q + COUNT_BITS'(push_prev_q) - pops_prev_q));
     assert (clear_prev_q || (count == '0) || (head_flit.credit == head_credit_prev_q));
+  end
+
+  // Registered presence flags and credit strip selects follow the count
+  always_comb begin
+    assert (head_present == (count != '0));
+    assert (next_present == (count > COUNT_BITS'(1)));
+    assert (next_strip == {URA_PRS_STRIP_COPIES{next_present && next_flit.credit}});
   end
 
   // Storage behind the tags, for the induction

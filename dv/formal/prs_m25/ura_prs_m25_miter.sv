@@ -3,14 +3,12 @@
 // The mutant drops the start-flag update of a NOP slot met at the slot
 // position. The invariants below show that a NOP is met there only while the
 // start flag is already set, so the mutated line never changes a register.
-// With MITER set, the mutated copy runs beside the original and both must
-// hold equal state and outputs in every cycle.
+// Both copies must hold equal state and outputs in every cycle, and with the
+// invariants this closes by induction.
 module ura_prs_m25_miter
   import ura_pkg::*;
   import ura_prs_pkg::*;
-#(
-    parameter bit MITER = 1'b1
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic rty_prs_valid_r4,
@@ -85,44 +83,41 @@ module ura_prs_m25_miter
   end
 
   // Mutated copy, equal outputs and equal state
-  if (MITER) begin : g_miter
-    ura_prs_m25 gate (
-        .clk(clk),
-        .rst_n(rst_n),
-        .rty_prs_valid_r4(rty_prs_valid_r4),
-        .rty_prs_payload_r4(rty_prs_payload_r4),
-        .rty_prs_credit_r4(rty_prs_credit_r4),
-        .prs_rty_room_r4(gate_out.room),
-        .prs_vc_valid_r6(gate_out.valid),
-        .prs_vc_chan_r6(gate_out.chan),
-        .prs_vc_rec_r6(gate_out.rec),
-        .csr_prs_table(csr_prs_table),
-        .lan_all_fec_mode(lan_all_fec_mode),
-        .lan_all_down(lan_all_down),
-        .prs_csr_evt(gate_out.evt)
-    );
+  ura_prs_m25 gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rty_prs_valid_r4(rty_prs_valid_r4),
+      .rty_prs_payload_r4(rty_prs_payload_r4),
+      .rty_prs_credit_r4(rty_prs_credit_r4),
+      .prs_rty_room_r4(gate_out.room),
+      .prs_vc_valid_r6(gate_out.valid),
+      .prs_vc_chan_r6(gate_out.chan),
+      .prs_vc_rec_r6(gate_out.rec),
+      .csr_prs_table(csr_prs_table),
+      .lan_all_fec_mode(lan_all_fec_mode),
+      .lan_all_down(lan_all_down),
+      .prs_csr_evt(gate_out.evt)
+  );
 
-    always_comb begin
-      entries_equal = 1'b1;
-      for (int index = 0; index < URA_PRS_FIFO_DEPTH; index++) begin
-        entries_equal &= (gold.u_fifo.entry_q[index] == gate.u_fifo.entry_q[index]);
-      end
+  always_comb begin
+    entries_equal = 1'b1;
+    for (int index = 0; index < URA_PRS_FIFO_DEPTH; index++) begin
+      entries_equal &= (gold.u_fifo.entry_q[index] == gate.u_fifo.entry_q[index]);
     end
+  end
 
-    always_comb begin
-      assert (gold_out == gate_out);
-      assert (entries_equal && (gold.u_fifo.count_q == gate.u_fifo.count_q));
-      assert ({gold.frame_start_r5, gold.frame_state_r5, gold.frame_halt_r5}
-          == {gate.frame_start_r5, gate.frame_state_r5, gate.frame_halt_r5});
-      assert ({gold.slot_pos_r5, gold.slot_frame_hot_r5, gold.slot_field_hot_r5}
-          == {gate.slot_pos_r5, gate.slot_frame_hot_r5, gate.slot_field_hot_r5});
-      assert (gold.slot_spread_r5 == gate.slot_spread_r5);
-      assert ({gold.fec_mode_r5, gold.fec_join_r5, gold.frame_table_r5}
-          == {gate.fec_mode_r5, gate.fec_join_r5, gate.frame_table_r5});
-    end
-  end else begin : g_single
-    assign entries_equal = 1'b1;
-    assign gate_out = gold_out;
+  always_comb begin
+    assert (gold_out == gate_out);
+    assert (entries_equal && (gold.u_fifo.count_q == gate.u_fifo.count_q));
+    assert ({gold.u_fifo.head_present, gold.u_fifo.next_present, gold.u_fifo.next_strip}
+        == {gate.u_fifo.head_present, gate.u_fifo.next_present, gate.u_fifo.next_strip});
+    assert ({gold.frame_start_r5, gold.frame_state_r5, gold.frame_halt_r5}
+        == {gate.frame_start_r5, gate.frame_state_r5, gate.frame_halt_r5});
+    assert ({gold.slot_pos_r5, gold.slot_frame_hot_r5, gold.slot_field_hot_r5}
+        == {gate.slot_pos_r5, gate.slot_frame_hot_r5, gate.slot_field_hot_r5});
+    assert (gold.slot_spread_r5 == gate.slot_spread_r5);
+    assert ({gold.fec_mode_r5, gold.fec_join_r5, gold.frame_table_r5}
+        == {gate.fec_mode_r5, gate.fec_join_r5, gate.frame_table_r5});
   end
 
   // The mutated line is redundant: a NOP at the slot position is met only at a flit start
