@@ -74,6 +74,9 @@ module ura_prs_checker
   assert property (@(posedge clk) disable iff (!rst_n) lan_all_down |=> fifo_count_r5 == '0)
   else $error("payload FIFO not cleared by link down");
 
+  assert property (@(posedge clk) disable iff (!rst_n) lan_all_down |=> frame_start_r5)
+  else $error("framer not at a flit start after link down");
+
   // Registered presence flags and credit strip copies
   logic next_strip_expected;
   assign next_strip_expected = next_flit_r5.credit && (fifo_count_r5 > URA_PRS_COUNT_BITS'(1));
