@@ -769,13 +769,16 @@ Formal proofs
 A few rules are proved with SymbiYosys rather than sampled by tests. Each
 proof has its own folder ``dv/formal/<name>`` with a small harness and a
 ``<name>.sby`` file whose paths are relative to that folder. ``make formal``
-runs ``dv/formal/run.py``, which starts ``sby`` on every
-``dv/formal/*/*.sby`` from the folder of the file and puts the work folders
-in ``build/formal``. It prints one line per proof, or per task of a file with
-tasks, with the name, the status, the mode and the depth, and it fails unless
-every status is PASS. A missing ``sby`` or ``yosys``, an ``sby`` error, a
-time-out (one hour per file) and an UNKNOWN status all count as failures.
-CI runs ``make formal`` after the tests.
+runs ``dv/formal/run.py``, which starts one ``sby`` process per task of every
+``dv/formal/*/*.sby``, from the folder of the file, two at a time by default
+(``--jobs``). The work folders go to ``build/formal``, and a task's folder is
+removed before it runs, so a status left by an earlier run is never read. The
+runner prints one line per task with its status, mode, depth, engine, wall
+time and CPU time (the time of the ``sby`` process and every solver below
+it), then the totals. It fails unless every task ends in PASS with a zero
+return code. A missing ``sby`` or ``yosys``, an ``sby`` error or crash, a
+missing status file, a time-out (one hour per task) and an UNKNOWN status all
+count as failures. CI runs ``make formal`` after the tests.
 
 Yosys reads the harnesses with ``read_slang``, which takes immediate
 assertions and a clocked ``assert property`` of one expression only. The
@@ -788,43 +791,68 @@ internal state that the step needs, and these are proved along with the rest.
 The same rules are written as concurrent assertions in the bound checkers
 (see Assertions), where they run in the unit and top-level testbenches.
 
+Every task runs a single engine, so its result does not depend on which
+solver finishes first, and no task reads another task's folder, so the order
+of the tasks does not matter either. Eleven of the thirteen tasks close by
+k-induction. The credit service task is bounded at depth 8, and the retry
+``reach`` task is a cover run.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 22 30 28
+   :widths: 16 30 30 24
 
-   * - proof
-     - module
-     - sizes
+   * - task
+     - proves
+     - leaves out
      - method
-   * - ``fifo``
-     - ``ura_fifo``
-     - depths 2, 5 and 8, 8-bit data
+   * - ``fifo_depth2``, ``fifo_depth5``, ``fifo_depth8``
+     - ``ura_fifo`` at depths 2, 5 and 8 with 8-bit data: order, no loss,
+       no duplicate, data intact, count, ready and valid
+     - other depths and widths, liveness
      - induction, depth 2
    * - ``prs_fifo``
-     - ``ura_prs_fifo``
-     - as built (eight 465-bit entries)
+     - ``ura_prs_fifo`` as built (eight 465-bit entries): the same, with two
+       pops a cycle, the head credit flag taken ahead, the presence flags and
+       the strip selects
+     - the framer's pop rule, which is assumed
      - induction, depth 1
-   * - ``strm_ring``
-     - ``ura_prt_strm_ring``
-     - a 16-byte ring (see below)
+   * - ``strm_ring_chunk16``, ``strm_ring_out16``
+     - ``ura_prt_strm_ring`` as a 16-byte ring of the chunker's and the
+       output path's shape: every byte is read back where and as written
+     - the built 128-byte ring, the users' pointer rule
      - induction, depth 1
    * - ``prs_table``
-     - ``ura_prt_regs``
-     - as built
+     - ``ura_prt_regs`` as built: no table change outside DOWN, PSLVERR for
+       such a write, ``LEN_BASE`` at most 58
+     - the link state itself, the parser's copy of the table
      - induction, depth 1
-   * - ``prs_m25_invariant``
-     - ``ura_prs``
-     - as built
+   * - ``prs_m25``
+     - ``ura_prs`` as built against its M25 copy: equal state and outputs in
+       every cycle, and the framer invariants
+     - inputs the lanes unit never gives (see Mutant M25)
      - induction, depth 1
-   * - ``prs_m25_miter``
-     - ``ura_prs`` and its M25 copy
-     - as built
-     - bounded, depth 4 from reset
+   * - ``rty_link_prove``, ``rty_link_progress``, ``rty_link_reach``
+     - two ``ura_rty`` units back to back (see Formal proofs of retry and
+       credits)
+     - as listed there
+     - induction, depth 4 and depth 22; cover, depth 20
+   * - ``vc_credit_credit``
+     - two ``ura_vc`` units, credit conservation (same section)
+     - as listed there
+     - induction, depth 2
+   * - ``vc_credit_service``
+     - response service under the weighted round robin (same section)
+     - any run longer than 8 cycles from reset
+     - bounded, depth 8 from reset
 
-``make formal`` on the working tree passed all nine proofs (the three FIFO
-depths and the two ring shapes count as one each) in 24 minutes on a shared,
-heavily loaded machine. The miter took 6.7 minutes and ``prs_table`` 12
-minutes there, against 10 seconds for ``prs_table`` on a quiet machine.
+``make formal`` passed all thirteen tasks in one run in 7.5 minutes of wall
+time and 12.5 minutes of CPU time, with two tasks at a time on a shared,
+loaded 8-core machine. The ``prs_m25`` miter took 7.4 minutes of that wall
+time and 6.2 minutes of CPU time, ``vc_credit_credit`` 2.3 and ``prs_fifo`` 1.7
+minutes of CPU time, and every other task less than a minute. Because the
+miter is the longest task, more jobs than two shorten the wall time only down
+to about its length. The CPU times per task are printed by the runner and
+vary with the load of the machine.
 
 FIFOs
 ~~~~~
@@ -843,7 +871,9 @@ tag's data and that the pointers agree with the count.
 
 The parser payload FIFO pops up to two entries a cycle, so a tag with one
 entry ahead must show as the next flit, and the head credit flag formed ahead
-(``head_credit_next``) must equal the credit flag of the following head. The
+(``head_credit_next``) must equal the credit flag of the following head. The registered presence
+flags of the head and next entries must follow the count, and every credit
+strip select must equal the credit flag of a present next entry. The
 pop count is assumed to follow the framer's rule (at most two, and never more
 than the count). That rule is not proved here. It is checked in simulation by
 ``ura_prs_checker``.
@@ -884,26 +914,38 @@ Mutant M25
 Mutant M25 drops the start flag update when the framer meets a NOP slot at
 the slot position (``frame_update_r5 = 1'b0`` in the NOP branch of
 ``ura_prs``). The proof in ``dv/formal/prs_m25`` shows that it is
-equivalent to the design. The ``invariant`` task proves by induction on the
-original parser that a NOP is met at the slot position only while
-``frame_start_r5`` is already set. Inside a flit the head payload is present
-and a slot starts at the slot position, because the framer looks past every
+equivalent to the design. A NOP is met at the slot position only while
+``frame_start_r5`` is already set, because inside a flit the head payload is
+present and a slot starts at the slot position: the framer looks past every
 slot it takes for padding and pops the payload when padding follows. So the
-mutated assignment would write the value the flag already holds, and the
-mutated parser has the same state and outputs as the original in every cycle.
-The ``miter`` task runs both parsers side by side from reset with shared
-inputs and checks equal state and outputs for four cycles, which takes
-about 8 minutes. An induction on the miter itself was stopped undecided
-after 14 minutes with bitwuzla and 7 minutes with yices, because the solver
-has to match the two copies of the window and field logic bit by bit. The
-miter is therefore bounded, and the equivalence rests on the invariant.
+mutated assignment would write the value the flag already holds.
 
-Both tasks assume what the lanes unit guarantees: reset in the first cycle
+The harness runs the original parser and its mutated copy side by side with
+shared inputs and asserts that both hold equal registers (FIFO entries, count,
+presence flags and strip selects, framing state, slot position copies, FEC
+and table copies) and equal outputs in every cycle. It also asserts the
+invariant above on the original, with the relations the induction step needs:
+the FIFO's presence flags and strip selects follow its count, the slot
+position lies inside the payload of the FEC mode in use, its copies agree, and
+a cycle of DOWN leaves the framer at a flit start with an empty FIFO. The
+proof closes by k-induction of depth 1 with bitwuzla. The FIFO storage is
+mapped to flops (``memory_map``) before the solver sees it, so the equal-state
+assertions compare bit vectors rather than arrays. An earlier induction on the
+miter, without the mapping and before the presence flags and strip selects
+were compared, was stopped undecided after 14 minutes, and that version of
+the proof used a bounded miter of depth 4 and a separate induction on the
+original parser instead. The induction on the miter covers both. With yices
+the mapped induction step had not finished after 30 minutes and was stopped.
+
+The proof assumes what the lanes unit guarantees: reset in the first cycle
 with the link DOWN, and a FEC mode that changes only in the cycle after a
 cycle of ``lan_all_down``. The table, the payloads and ``lan_all_down`` are
-free. The mutated copy is made at run time by ``dv/mutants/apply.py`` from
-the row of ``dv/mutants/mutants.tsv``, so the proof follows the source as it
-changes. The same invariant is asserted in ``ura_prs_checker``.
+free. The FIFO entries have no reset, so the copies start with equal but
+unknown entries. The mutated copy is made at run time by
+``dv/mutants/apply.py`` from the row of ``dv/mutants/mutants.tsv``, so the
+proof follows the source as it changes. The invariant is also asserted in
+``ura_prs_checker``.
+
 
 Test plan
 ---------
