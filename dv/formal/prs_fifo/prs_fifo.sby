@@ -8,6 +8,8 @@ smtbmc bitwuzla
 [script]
 read_slang ura_pkg.sv ura_prs_pkg.sv ura_prs_fifo.sv ura_prs_fifo_formal.sv --top ura_prs_fifo_formal
 prep -top ura_prs_fifo_formal
+memory_map
+opt -full
 
 [files]
 ../../../rtl/common/ura_pkg.sv
