@@ -797,6 +797,12 @@ of the tasks does not matter either. Eleven of the thirteen tasks close by
 k-induction. The credit service task is bounded at depth 8, and the retry
 ``reach`` task is a cover run.
 
+The parser FIFO, stream ring and M25 scripts map the storage arrays to flops
+(``memory_map``) before the solver sees them, so the solver works on bit
+vectors instead of arrays with many write ports. Run side by side on the same
+loaded machine, this cut the CPU time of ``prs_fifo`` from 129 to 69 seconds
+and of ``strm_ring_chunk16`` from over a minute to 5 seconds.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 30 30 24
@@ -845,14 +851,15 @@ k-induction. The credit service task is bounded at depth 8, and the retry
      - any run longer than 8 cycles from reset
      - bounded, depth 8 from reset
 
-``make formal`` passed all thirteen tasks in one run in 7.5 minutes of wall
-time and 12.5 minutes of CPU time, with two tasks at a time on a shared,
-loaded 8-core machine. The ``prs_m25`` miter took 7.4 minutes of that wall
-time and 6.2 minutes of CPU time, ``vc_credit_credit`` 2.3 and ``prs_fifo`` 1.7
-minutes of CPU time, and every other task less than a minute. Because the
-miter is the longest task, more jobs than two shorten the wall time only down
-to about its length. The CPU times per task are printed by the runner and
-vary with the load of the machine.
+``make formal`` passed all thirteen tasks in one run in 7.6 minutes of wall
+time and 12.6 minutes of CPU time, with two tasks at a time on a shared,
+loaded 8-core machine. The ``prs_m25`` miter took 7.5 minutes of that wall
+time and 7.1 minutes of CPU time, ``vc_credit_credit`` 3 minutes and
+``prs_fifo`` 1 minute of CPU time, and every other task less than half a
+minute. Because the miter is the longest task, more jobs than two shorten the
+wall time only down to about its length. The runner prints the CPU time of
+every task, and it varies with the load of the machine (the miter took 6.2
+minutes of CPU time in an earlier run of the same files).
 
 FIFOs
 ~~~~~
@@ -885,9 +892,11 @@ has not been read. The tags are single bytes. The ring is built with 128
 bytes, written 72 and read 57 bytes at a time in the chunker and written 57
 and read 64 in the output path. The proof runs on a 16-byte ring of the same shape, set by the ``BUF_BYTES``
 parameter, written 9 and read 7 bytes at a time (``chunk16``) or written 7
-and read 8 (``out16``). At 64 bytes the induction step was stopped
-undecided after 16 minutes, and at the built size a bounded run was stopped
-in its third cycle after 8 minutes, so neither is part of ``make formal``. Whether the chunker and the
+and read 8 (``out16``). With the storage mapped to flops, a 64-byte ring
+written 9 and read 7 bytes at a time closed by induction in 35 seconds, while
+the induction step at the built size of the chunker (128 bytes, written 72
+and read 57) was stopped undecided after 6.5 minutes. Neither is part of
+``make formal``, which keeps the 16-byte shapes. Whether the chunker and the
 output path keep the user rule is not proved. ``ura_strm_ring_checker``
 checks in simulation that every byte read back is the byte last written at
 its ring position.
