@@ -19,6 +19,7 @@ dv/sva/ura_prs_checker.sv
 dv/sva/ura_rty_checker.sv
 dv/sva/ura_strm_checker.sv
 dv/sva/ura_vc_checker.sv
+dv/sva/ura_vc_ram_queue_checker.sv
 dv/sva/ura_strm_ring_checker.sv
 dv/tb/zlib_dpi.c
 -LDFLAGS -lz

@@ -2,4 +2,5 @@
 -f rtl/vc/vc.f
 dv/sva/ura_fifo_checker.sv
 dv/sva/ura_vc_checker.sv
+dv/sva/ura_vc_ram_queue_checker.sv
 dv/unit/vc/tb_vc.sv
