@@ -320,18 +320,68 @@ module vc_credit_formal
 
     if (ura_vc_uses_ram(ura_chan_e'(chan))) begin : g_ram
       localparam int unsigned AddrBits = $clog2(Depth);
+      localparam int unsigned Hold = URA_VC_HOLD_DEPTH;
+
+      logic [AddrBits:0] write_ptr;
+      logic [AddrBits:0] read_ptr;
+      logic [AddrBits:0] ram_entries;
+      int unsigned hold_used;
+      int unsigned hold_head;
+      logic [Hold-1:0] in_use;
+      logic [Hold-1:0] awaited;
+
+      assign write_ptr = u_b.g_rx[chan].g_ram.u_queue.write_ptr_q;
+      assign read_ptr = u_b.g_rx[chan].g_ram.u_queue.read_ptr_q;
+      assign ram_entries = write_ptr - read_ptr;
+      assign hold_used = int'(u_b.g_rx[chan].g_ram.u_queue.hold_used_q);
+      assign hold_head = int'(u_b.g_rx[chan].g_ram.u_queue.hold_head_q);
+
+      // Slots in use, and slots whose read is in flight
+      always_comb begin
+        for (int unsigned slot = 0; slot < Hold; slot++) begin
+          in_use[slot] = ((slot + Hold - hold_head) % Hold) < hold_used;
+          awaited[slot] = (u_b.g_rx[chan].g_ram.u_queue.ram_read_q &&
+                           int'(u_b.g_rx[chan].g_ram.u_queue.ram_read_slot_q) == slot) ||
+              (u_b.g_rx[chan].g_ram.u_queue.ram_data_valid_q &&
+               int'(u_b.g_rx[chan].g_ram.u_queue.ram_data_slot_q) == slot);
+        end
+      end
 
       always_comb begin
         if (rst_n) begin
+          // Never a read and a write of one macro address in one cycle
+          assert (!(u_b.g_rx[chan].g_ram.u_queue.ram_write_q && u_b.g_rx[chan].g_ram.u_queue.ram_read_q &&
+                    u_b.g_rx[chan].g_ram.u_queue.ram_write_addr_q ==
+                    u_b.g_rx[chan].g_ram.u_queue.ram_read_addr_q));
+
+          // Inductive strengthening: occupancy, holding slots and macro registers
           assert (u_b.g_rx[chan].g_ram.u_queue.count_q <= Depth);
-          assert (u_b.g_rx[chan].g_ram.u_queue.hold_count_q <= URA_VC_HOLD_DEPTH);
-          assert ((AddrBits + 1)'(u_b.g_rx[chan].g_ram.u_queue.write_ptr_q -
-                                 u_b.g_rx[chan].g_ram.u_queue.read_ptr_q) <= Depth);
-          assert (int'(u_b.g_rx[chan].g_ram.u_queue.count_q) ==
-                  int'((AddrBits + 1)'(u_b.g_rx[chan].g_ram.u_queue.write_ptr_q -
-                                       u_b.g_rx[chan].g_ram.u_queue.read_ptr_q)) +
-                  int'(u_b.g_rx[chan].g_ram.u_queue.hold_count_q) +
-                  int'(u_b.g_rx[chan].g_ram.u_queue.read_pending_q));
+          assert (hold_used <= Hold);
+          assert (ram_entries <= Depth);
+          assert (int'(u_b.g_rx[chan].g_ram.u_queue.count_q) == int'(ram_entries) + hold_used);
+          assert (int'(u_b.g_rx[chan].g_ram.u_queue.hold_tail_q) == (hold_head + hold_used) % Hold);
+          assert (ram_entries == '0 || hold_used == Hold);
+          for (int unsigned slot = 0; slot < Hold; slot++) begin
+            assert (!awaited[slot] || in_use[slot]);
+            assert (u_b.g_rx[chan].g_ram.u_queue.hold_full_q[slot] == (in_use[slot] && !awaited[slot]));
+          end
+          if (u_b.g_rx[chan].g_ram.u_queue.ram_read_q) begin
+            assert (int'(u_b.g_rx[chan].g_ram.u_queue.ram_read_slot_q) != hold_head);
+            if (u_b.g_rx[chan].g_ram.u_queue.ram_data_valid_q) begin
+              assert (int'(u_b.g_rx[chan].g_ram.u_queue.ram_read_slot_q) ==
+                      (int'(u_b.g_rx[chan].g_ram.u_queue.ram_data_slot_q) + 1) % Hold);
+            end
+          end
+
+          // The port sees the head whenever the queue holds a record
+          assert (u_b.g_rx[chan].g_ram.u_queue.count_q == '0 || u_b.g_rx[chan].g_ram.u_queue.out_valid);
+          if (u_b.g_rx[chan].g_ram.u_queue.ram_write_q) begin
+            assert (ram_entries != '0);
+            assert (u_b.g_rx[chan].g_ram.u_queue.ram_write_addr_q == AddrBits'(write_ptr - 1'b1));
+          end
+          if (u_b.g_rx[chan].g_ram.u_queue.ram_read_q) begin
+            assert (u_b.g_rx[chan].g_ram.u_queue.ram_read_addr_q == AddrBits'(read_ptr - 1'b1));
+          end
         end
       end
     end else begin : g_flop
