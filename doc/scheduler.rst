@@ -132,21 +132,78 @@ offered to the port in the same cycle r6 it is written, and the port registers
 it at the end of r6. If the port takes it, nothing is stored.
 
 The flop queues are the common FIFO with this bypass in front. The SRAM queues
-have to hide the one-cycle read latency. We keep a two-entry holding buffer in
-front of the RAM and read one entry ahead whenever the buffer will have room
-for the result. A record reaches the port from the holding buffer, otherwise
-straight from the RAM read data in the cycle after its read, otherwise from the
-parser when the whole queue is empty. A write goes into the holding buffer
-while the RAM part is empty and no read is in flight, and into the RAM
-otherwise, so the order is always holding buffer, read in flight, RAM, new
-write. With a port that is always ready, one record leaves each cycle. The RAM
-is never read at the address being written in the same cycle, so the read
-behaviour of the macro during a write does not matter.
+are described below.
 
 Each record taken by a port increments that channel's 8-bit freed count, which
 the retry unit reads on ``vc_rty_freed`` and writes into outgoing credit
 blocks. A write to a full queue is dropped and ``vc_csr_evt.queue_overflow``
 pulses for one cycle. That can only happen when the peer sends without credit.
+
+SRAM queues
+~~~~~~~~~~~
+
+In an SRAM queue every macro input (write enable, address and data, read
+enable and address) is driven straight from a flop of the queue, so the
+macro's hold time never falls on a path from the parser or the port. A record
+bound for the RAM is loaded into a write register and reaches the macro in the
+next cycle. A read is loaded into a read register one cycle before the macro
+samples it, and its data appears on the macro output two cycles after it was
+requested.
+
+In front of the RAM we keep a ring of two holding slots. Slots are reserved in
+record order, either by a read when it is requested or by a parser record that
+is written straight into a slot. A record reaches the port from the head slot,
+or straight from the macro output when the head slot is waiting for that
+read, or from the parser when the whole queue is empty. The RAM part of a
+queue counts every record that has been loaded into the write register and not
+yet requested for reading.
+
+* A parser record that is not taken by the bypass goes into a free holding
+  slot when the RAM part is empty, even while reads are still in flight,
+  because its slot lies behind theirs.
+* Otherwise it goes to the write register and into the RAM.
+* A read is requested whenever the RAM part holds a record and a slot is free
+  after this cycle's pop.
+
+The RAM part is used only while both slots are reserved, and a read refills a
+slot in the cycle it is freed. The head slot is therefore always filled or
+receiving its read data. The port sees the same behaviour as from a flop
+queue. ``vc_prt_<c>_valid_r6`` is high whenever the queue holds a record,
+records leave in order and once each, and with a port that is always ready one
+record leaves each cycle. A queue is ready for a parser record whenever it
+holds fewer than its depth, whatever the port does in that cycle.
+
+As an example, the port is not ready in cycles 0 to 2 while the parser writes
+A, B, C and D in cycles 0 to 3:
+
+=====  ======  ==========  ==============  =============  ============
+cycle  parser  port takes  write register  read register  macro output
+=====  ======  ==========  ==============  =============  ============
+0      A
+1      B
+2      C
+3      D       A           C
+4              B           D               C
+5              C                           D              C
+6              D                                          D
+=====  ======  ==========  ==============  =============  ============
+
+A and B fill the two slots, so C and D go through the RAM. The pop of A in
+cycle 3 frees a slot and C is requested in the same cycle, while it is still in
+the write register.
+
+Two hazards need care. The first is a read of a record whose write has not
+yet reached the macro. The record in the write register may be requested in
+the cycle it sits there, because the macro samples that read one cycle later,
+after the write. No forwarding path is needed. The second is a read and a
+write of one address in the same cycle. The datasheet of
+``RM_IHPSG13_2P_64x32_c2`` states that its two ports have no conflict
+handling, so we never rely on what such a read returns. A read is requested
+only for a record already in the RAM part, and the record loaded into the
+write register in the same cycle lies behind it by at least one and at most
+``DEPTH - 1`` entries, because a queue takes a record only while it holds
+fewer than ``DEPTH``. The two addresses the macro sees in the next cycle
+therefore always differ.
 
 Link down
 ---------
@@ -195,6 +252,29 @@ response service                 while a response channel is eligible, at most
                                  request, stream and message weights together
                                  in other grants before a response grant
 ===============================  ============================================
+
+Each SRAM queue has a bound checker of its own (``ura_vc_ram_queue_checker``):
+
+===============================  ============================================
+property                         rule
+===============================  ============================================
+macro collision                  never a read and a write of one address in
+                                 one cycle
+macro read                       only of an entry written and not yet read
+macro write                      never over an entry not yet read
+occupancy                        count equals the RAM part plus the slots in
+                                 use, and never exceeds the depth
+holding slots                    the slots waiting for data are exactly the
+                                 reads in flight, in order
+RAM behind the slots             the RAM part holds records only while both
+                                 slots are in use
+head ready                       the port sees a record whenever the queue
+                                 holds one
+===============================  ============================================
+
+The credit-loop proof (``dv/formal/vc_credit``, task ``credit``) proves the
+macro collision and head ready rules by induction for the three SRAM queues of
+the receiving unit, together with the slot invariants they rest on.
 
 The unit testbench drives random records on all seven channels with random
 port and formatter backpressure. A peer model with the same depths frees
