@@ -5,8 +5,8 @@ service
 [options]
 credit: mode prove
 credit: depth 2
-service: mode bmc
-service: depth 8
+service: mode prove
+service: depth 4
 
 [engines]
 smtbmc bitwuzla

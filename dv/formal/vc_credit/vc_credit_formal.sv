@@ -582,8 +582,8 @@ module vc_credit_formal
         assert (hold_vc == u_a.u_sched.last_vc_q && u_a.u_sched.stay_allowed_q);
       end
       if (response_ready) begin
-        assert (request_grants_q + request_rest <= request_weight);
-        assert (other_grants_q + other_rest <= other_weight);
+        assert (int'(request_grants_q) + int'(request_rest) <= int'(request_weight));
+        assert (int'(other_grants_q) + int'(other_rest) <= int'(other_weight));
       end
     end
   end
