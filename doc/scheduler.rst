@@ -297,8 +297,17 @@ saturation, weights 1, 4, 1, 15     47, 188, 47, 718 grants in 1,000 cycles
 response wait, request weight 15    at most 63 cycles from port to dispatch
 ==================================  =========================================
 
-Synthesis timing on SG13G2 has not been run for the unit. A generic Yosys
-mapping of the unit alone (two-input gates and multiplexers) gives a longest
-register-to-register path of 24 gate levels, from ``lan_all_down`` through the
-dispatch decision into a credit register. Paths to the outputs, including the
-grant to ``vc_fmt_chan_t1``, are no longer.
+Synthesis of the unit alone (``make -C syn synth TOP=ura_vc``) gives
+86,252 cells, 9,325 flops and 25 ``RM_IHPSG13_2P_64x32_c2`` macros (five each
+for W and R, fifteen for STRM). After high-fanout buffering the worst setup
+slack at the slow corner is 2.754 ns, on the input path from ``lan_all_down``
+through the dispatch decision to ``vc_fmt_chan_t1``, and 6.788 ns between
+registers inside the unit. In the netlist every address, data and enable pin
+of the 25 macros is driven by a flop of its queue (``ram_write_*_q`` and
+``ram_read_*_q``), and the padding data bits and unused port pins are tied.
+Before any hold repair and with an ideal clock, the worst hold slack at the
+fast corner is -0.241 ns, on the path from a write data flop to ``A_DIN``
+with no logic between. The macro asks for about 0.35 ns, more than a flop's
+clock-to-output delay, so these paths need hold buffers in layout. They carry
+no other logic and have almost the whole cycle of setup margin, so the buffers
+cost no setup slack.
