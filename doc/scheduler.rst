@@ -274,7 +274,9 @@ head ready                       the port sees a record whenever the queue
 
 The credit-loop proof (``dv/formal/vc_credit``, task ``credit``) proves the
 macro collision and head ready rules by induction for the three SRAM queues of
-the receiving unit, together with the slot invariants they rest on.
+the receiving unit, together with the slot invariants they rest on. Its
+``service`` task proves the response service bound by k-induction at depth 4.
+Both tasks pass when run alone with ``python3 dv/formal/run.py vc_credit``.
 
 The unit testbench drives random records on all seven channels with random
 port and formatter backpressure. A peer model with the same depths frees
