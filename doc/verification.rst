@@ -793,9 +793,8 @@ The same rules are written as concurrent assertions in the bound checkers
 
 Every task runs a single engine, so its result does not depend on which
 solver finishes first, and no task reads another task's folder, so the order
-of the tasks does not matter either. Eleven of the thirteen tasks close by
-k-induction. The credit service task is bounded at depth 8, and the retry
-``reach`` task is a cover run.
+of the tasks does not matter either. Twelve of the thirteen tasks close by
+k-induction, and the retry ``reach`` task is a cover run.
 
 The parser FIFO, stream ring and M25 scripts map the storage arrays to flops
 (``memory_map``) before the solver sees them, so the solver works on bit
@@ -848,8 +847,8 @@ and of ``strm_ring_chunk16`` from over a minute to 5 seconds.
      - induction, depth 2
    * - ``vc_credit_service``
      - response service under the weighted round robin (same section)
-     - any run longer than 8 cycles from reset
-     - bounded, depth 8 from reset
+     - as listed there
+     - induction, depth 4
 
 ``make formal`` passed all thirteen tasks in one run in 7.6 minutes of wall
 time and 12.6 minutes of CPU time, with two tasks at a time on a shared,
@@ -1313,18 +1312,12 @@ stays eligible, ingress FIFO counts, link phases, ordered credit blocks, and
 the relation between A's sent count, A's applied freed count, the records in
 flight, B's queue and B's freed count.
 
-The ``service`` task is a bounded proof of depth 8 from reset, not an
-induction. Its induction step (bitwuzla, depth 2) fails in a few seconds on
-the bound of grants to the other VCs, so the invariant on the grants left to
-the other VCs (``other_rest``) is not yet strong enough. The task still
-asserts the credit properties, because without them the step finds a credit
-count that wraps and drops a held channel's credit. The link needs
-three cycles from reset to reach ACTIVE, so the bound covers only short
-service windows, and a violation that needs a longer run of grants would not
-be found. On a loaded machine the solver checked the first nine steps in
-about 35 seconds, while the tenth had not finished after five minutes and a
-run to depth 9 did not finish its ninth step in 11 minutes, so the bound is 8
-to keep the proof well inside the CI time.
+The ``service`` task closes by k-induction at depth 4. Its invariants bound
+the grants still owed to each VC by that VC's weight, and they are summed in
+full integer width, because a 6-bit sum wrapped and let the induction step
+start from a state with more grants owed than the weight allows. The task
+also asserts the credit properties, because without them the step finds a
+credit count that wraps and drops a held channel's credit.
 
 .. list-table::
    :header-rows: 1
@@ -1351,8 +1344,8 @@ to keep the proof well inside the CI time.
      - pass
    * - ``vc_credit.sby service``
      - default depths, seven channels
-     - bounded, depth 8 from reset, bitwuzla
-     - see text
+     - k-induction, depth 4, bitwuzla
+     - pass
 
 Coverage
 --------
