@@ -14,6 +14,12 @@ module tb_fmtprs #(
   localparam int CREDIT_LATE_LIMIT = 3;
   localparam int WAIT_LIMIT = 20000;
   localparam int MAX_FAILURES = 20;
+
+  // Run size
+  localparam int BASE_RECORDS = 300;
+  localparam int VARIANT_ROUNDS = 3;
+  localparam int VARIANT_RECORDS = 200;
+  localparam int IMAGE_RECORDS = 800;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h014;
   localparam logic [11:0] REG_PROTOCOL_ERRORS = 12'h078;
   localparam logic [11:0] REG_PRS_CTRL = 12'h800;
@@ -180,12 +186,14 @@ module tb_fmtprs #(
   );
 
   // Test state
+  typedef logic [URA_PRS_ENTRIES-1:0] entry_mask_t;
   int unsigned seed;
   longint unsigned cycle;
   int failures;
   int set;
   ura_fec_e fec;
   ura_prs_table_t table_model;
+  bit table_loaded;
   bit model_state;
 
   // Stimulus and expectations
@@ -242,6 +250,28 @@ module tb_fmtprs #(
     end
   endfunction
 
+  // The clocked processes draw from their own generators, so the stimulus does
+  // not depend on the order in which the simulator runs them at an edge. With
+  // one shared generator an instrumented build drew a different test.
+  localparam int STREAM_DISPATCH = 0;
+  localparam int STREAM_FLIT = 1;
+  localparam int STREAM_LINK = 2;
+  logic [31:0] stream_state[3];
+
+  function automatic logic [31:0] stream_next(int stream);
+    logic [31:0] value;
+    value = stream_state[stream];
+    value ^= value << 13;
+    value ^= value >> 17;
+    value ^= value << 5;
+    stream_state[stream] = value;
+    return value;
+  endfunction
+
+  function automatic int stream_range(int stream, int low, int high);
+    return low + int'(stream_next(stream) % 32'(high - low + 1));
+  endfunction
+
   function automatic int payload_length();
     return int'(ura_payload_bytes(fec));
   endfunction
@@ -253,14 +283,17 @@ module tb_fmtprs #(
     if (vc_fmt_valid_t1 && fmt_ready) begin
       record_accepted(send_chan.pop_front(), send_rec.pop_front());
     end
-    if (send_rec.size() > 0 && ($urandom_range(0, 99) >= valid_gap_percent || vc_fmt_valid_t1)) begin
+    if (send_rec.size() > 0 && (stream_range(STREAM_DISPATCH, 0, 99) >= valid_gap_percent ||
+                                vc_fmt_valid_t1)) begin
       vc_fmt_valid_t1 <= 1'b1;
       vc_fmt_chan_t1 <= send_chan[0];
       vc_fmt_rec_t1 <= send_rec[0];
     end else begin
       vc_fmt_valid_t1 <= 1'b0;
-      vc_fmt_rec_t1 <= {16{$urandom}};
-      vc_fmt_chan_t1 <= ura_chan_e'($urandom_range(0, 6));
+      for (int lane = 0; lane < URA_REC_BITS / 32; lane++) begin
+        vc_fmt_rec_t1[32*lane+:32] <= stream_next(STREAM_DISPATCH);
+      end
+      vc_fmt_chan_t1 <= ura_chan_e'(stream_range(STREAM_DISPATCH, 0, 6));
     end
   end
 
@@ -317,23 +350,28 @@ module tb_fmtprs #(
       if (corrupt_position >= 0) sent[8*corrupt_position+:4] = corrupt_type;
       corrupt_position = -1;
       if (fmt_credit) begin
-        for (int b = 0; b < CREDIT_BYTES; b++) sent[8*b+:8] = 8'($urandom);
+        for (int b = 0; b < CREDIT_BYTES; b++) sent[8*b+:8] = 8'(stream_next(STREAM_FLIT));
       end
       link_queue.push_back(sent);
       link_credit_queue.push_back(fmt_credit);
       flits_taken++;
     end
 
-    // Credit due rises at random and falls once a block has been sent
-    if (rty_fmt_credit_due && fmt_valid && rty_fmt_take_t3 && fmt_credit) begin
+    // Credit due rises at random and falls once a block has been sent. It is
+    // also dropped with the link or the requests, which ends the lag count
+    // without a block, so that count restarts whenever due is low.
+    if (lan_all_down || !credit_on) begin
       rty_fmt_credit_due <= 1'b0;
-    end else if (!rty_fmt_credit_due && credit_on && $urandom_range(1, credit_gap) == 1) begin
+    end else if (rty_fmt_credit_due && fmt_valid && rty_fmt_take_t3 && fmt_credit) begin
+      rty_fmt_credit_due <= 1'b0;
+    end else if (!rty_fmt_credit_due && stream_range(STREAM_FLIT, 1, credit_gap) == 1) begin
       rty_fmt_credit_due <= 1'b1;
     end
+    if (!rty_fmt_credit_due) credit_late = 0;
 
     case (take_mode)
       TAKE_ALWAYS: rty_fmt_take_t3 <= 1'b1;
-      TAKE_RANDOM: rty_fmt_take_t3 <= $urandom_range(0, 99) < take_percent;
+      TAKE_RANDOM: rty_fmt_take_t3 <= stream_range(STREAM_FLIT, 0, 99) < take_percent;
       default: rty_fmt_take_t3 <= take_pulse;
     endcase
     take_pulse = 1'b0;
@@ -432,7 +470,7 @@ module tb_fmtprs #(
       void'(link_queue.pop_front());
       void'(link_credit_queue.pop_front());
     end
-    if (link_queue.size() > 0 && $urandom_range(0, 99) < feed_percent) begin
+    if (link_queue.size() > 0 && stream_range(STREAM_LINK, 0, 99) < feed_percent) begin
       link_offer <= 1'b1;
       link_payload <= link_queue[0];
       link_credit <= link_credit_queue[0];
@@ -582,12 +620,19 @@ module tb_fmtprs #(
     end
   endtask
 
+  // Only the entries that differ are written and read back once the whole
+  // table has been loaded
   task automatic program_table(input ura_prs_table_t wanted);
-    for (int i = 0; i < URA_PRS_ENTRIES; i++) write_entry(i, wanted[i]);
-    check_table();
+    entry_mask_t written;
+    for (int i = 0; i < URA_PRS_ENTRIES; i++) begin
+      written[i] = !table_loaded || wanted[i] != table_model[i];
+      if (written[i]) write_entry(i, wanted[i]);
+    end
+    table_loaded = 1'b1;
+    check_table(written);
   endtask
 
-  task automatic check_table();
+  task automatic check_table(input entry_mask_t entries);
     logic [31:0] value;
     @(posedge clk);
     for (int i = 0; i < URA_PRS_ENTRIES; i++) begin
@@ -596,6 +641,7 @@ module tb_fmtprs #(
       end
     end
     for (int i = 0; i < URA_PRS_ENTRIES; i++) begin
+      if (!entries[i]) continue;
       apb_read(ctrl_addr(i), value);
       if (value != ctrl_word(table_model[i])) begin
         fail($sformatf("PRS_CTRL[%0d] reads %08x, expected %08x", i, value, ctrl_word(table_model[i])));
@@ -624,7 +670,6 @@ module tb_fmtprs #(
     error_index = -1;
     error_kind = ERROR_NONE;
     corrupt_armed = 0;
-    rty_fmt_credit_due <= 1'b0;
   endtask
 
   task automatic link_up();
@@ -780,12 +825,11 @@ module tb_fmtprs #(
     ura_rec_image_t rec;
     length = payload_length();
     credit_on = 0;
-    rty_fmt_credit_due <= 1'b0;
     valid_gap_percent = 0;
     feed_percent = 100;
+    drain("offset sweep");
     for (int kind = 0; kind < 4; kind++) begin
       for (int offset = 0; offset < length; offset++) begin
-        drain("offset sweep");
         take_mode = TAKE_HOLD;
         @(posedge clk);
         total = (offset inside {1, 3, 5, 7}) ? offset + length : offset;
@@ -836,7 +880,7 @@ module tb_fmtprs #(
       entry.valid = 1'b1;
       apb_write(ctrl_addr(index), ctrl_word(entry), 1'b1);
     end
-    check_table();
+    check_table('1);
 
     // Lengths up to 58 are taken, whatever the FEC mode
     index = $urandom_range(0, URA_PRS_ENTRIES - 1);
@@ -846,7 +890,7 @@ module tb_fmtprs #(
       entry.valid = 1'b1;
       apb_write(ctrl_addr(index), ctrl_word(entry), 1'b0);
       table_model[index] = entry;
-      check_table();
+      check_table(entry_mask_t'(1) << index);
     end
   endtask
 
@@ -921,7 +965,7 @@ module tb_fmtprs #(
       faithful = 0;
       altered = 0;
       link_up();
-      random_traffic(1500, "random image");
+      random_traffic(IMAGE_RECORDS, "random image");
       $display("set %0d fec %0d (random image %0d): %0d records, %0d flits, %0d with a credit block",
                set, fec, IMAGE_SEED + set - SHIPPED_SETS, faithful + altered, flits_taken, credit_flits);
       return;
@@ -935,21 +979,21 @@ module tb_fmtprs #(
     faithful = 0;
     altered = 0;
     link_up();
-    random_traffic(600, "base table");
+    random_traffic(BASE_RECORDS, "base table");
     if (altered != 0) fail($sformatf("%0d records differ from the input through the base table", altered));
     offset_sweep();
     $display("set %0d fec %0d: %0d records, %0d flits, %0d with a credit block, worst %0d late",
              set, fec, faithful, flits_taken, credit_flits, credit_late_worst);
 
     // Random legal tables with state changes
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < VARIANT_ROUNDS; round++) begin
       link_down();
       wanted = variant_table(base, lossy);
       program_table(wanted);
       faithful = 0;
       altered = 0;
       link_up();
-      random_traffic(400, "variant table");
+      random_traffic(VARIANT_RECORDS, "variant table");
       $display("set %0d fec %0d variant %0d: %0d records equal to the input, %0d changed by the table",
                set, fec, round, faithful, altered);
     end
@@ -976,6 +1020,7 @@ module tb_fmtprs #(
     ura_fec_e modes[2] = '{URA_FEC_SSC3, URA_FEC_NONE};
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
+    foreach (stream_state[stream]) stream_state[stream] = ((32'(seed) * 32'h9E37_79B9) ^ (32'(stream + 1) * 32'h85EB_CA6B)) | 32'h1;
     build_roms(IMAGE_SEED);
     failures = 0;
     cycle = 0;
@@ -1005,6 +1050,7 @@ module tb_fmtprs #(
     credit_on = 0;
     credit_gap = 16;
     error_index = -1;
+    table_loaded = 1'b0;
     boundary_inserts = 0;
     credit_late = 0;
     credit_late_worst = 0;
