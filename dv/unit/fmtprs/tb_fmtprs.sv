@@ -667,6 +667,7 @@ module tb_fmtprs #(
     expect_slot.delete();
     slot_open = 0;
     model_state = 0;
+    foreach (model_acc[index]) model_acc[index] = '0;
     error_index = -1;
     error_kind = ERROR_NONE;
     corrupt_armed = 0;

@@ -616,7 +616,8 @@ package tb_fmtprs_pkg;
 
   ucode_rom rom[NUM_SETS];
 
-  // Accumulator of each formatter, kept from one record to the next
+  // Accumulator of each formatter, kept from one record to the next and
+  // cleared with the link, as the formatter clears its own
   logic [63:0] model_acc[NUM_SETS];
 
   function automatic void build_roms(int unsigned image_seed);
