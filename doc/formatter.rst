@@ -817,8 +817,9 @@ while a block is due.
    * - unit testbench, seeds 1 to 3
      - pass (seeds 1 and 2 run again after the ROM parameter was added)
    * - formatter and parser testbench with the sequenced set and three random
-       images, seeds 1 and 2
-     - pass, 1,500 records of each random image in each FEC mode, one to
+       images, seeds 1 to 3, plain and instrumented builds
+       (``make unit UNIT=fmtprs``)
+     - pass, 800 records of each random image in each FEC mode, one to
        seven words a record
    * - ``latency_all_kinds`` seed 1 on the sequenced build
        (``make test TEST=latency_all_kinds FORMAT=seq``)

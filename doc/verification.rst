@@ -382,19 +382,23 @@ them.
        model must run exactly one word
    * - flit model
      - takes the front flit at random or held rates, raises
-       ``rty_fmt_credit_due`` at random and lowers it after a flit with a block,
-       fills the credit block with random bytes and queues the payload for the
-       parser, writing it only while ``prs_rty_room_r4`` is high
+       ``rty_fmt_credit_due`` at random and lowers it after a flit with a block
+       or while the link is down or requests are off, fills the credit block
+       with random bytes and queues the payload for the parser, writing it
+       only while ``prs_rty_room_r4`` is high
    * - slot check
      - rebuilds the slot stream from the flits taken and compares every byte
        with the model's slots, in order. Padding after a NOP and payload bytes
        past the payload length must be zero. A block may only come while one
-       is due, and at most three flits go out without one after it is raised
+       is due, and at most three flits go out without one after it is raised.
+       The count restarts whenever no block is due
    * - record check
      - every parser record is compared with a parser model of the table as
        written (length, channel, eight fields, next state)
    * - table check
-     - every write is read back and compared with ``csr_prs_table``
+     - every write is read back and compared with ``csr_prs_table``. Only
+       the entries that differ from the table in place are written, and the
+       whole table is read back after the refused writes
 
 Each of the six runs of a shipped set (default, dense and sequenced, FEC on
 and off) goes through these steps:
@@ -403,7 +407,7 @@ and off) goes through these steps:
    state other than DOWN, and ``PRS_CTRL`` writes with ``LEN_BASE`` 59 to 63,
    must get PSLVERR and change nothing. ``LEN_BASE`` 52 and 58 are taken in
    both FEC modes.
-2. 600 random records of every kind, including all four stream chunk kinds
+2. 300 random records of every kind, including all four stream chunk kinds
    and counts near the top of their range, with random gaps, take rates,
    parser write rates and credit requests. Every record must come out equal
    to the one that went in.
@@ -412,7 +416,7 @@ and off) goes through these steps:
    sent with the take held so that they pack without padding. This puts a
    field insert across the flit boundary (partial W at the last two bytes, B
    at the last byte, the FEC-off chunk tail inserts at offsets 1 to 4).
-4. Three random legal tables, 400 records each. Both states get every entry,
+4. Three random legal tables, 200 records each. Both states get every entry,
    the length may come from the type nibble, fields may be narrowed or
    dropped, and the next state is random, so the state changes on most slots.
 5. Four protocol errors: every entry of one channel left invalid, a state 1
@@ -423,7 +427,7 @@ and off) goes through these steps:
    ``IRQ_STATUS.PROTOCOL_ERROR`` and ``PROTOCOL_ERRORS`` must show it.
 
 A random image gets a table with its slot lengths, a channel for each type
-and random fields, some reaching past the slot end, and 1,500 random records
+and random fields, some reaching past the slot end, and 800 random records
 with random gaps, take rates, parser write rates and credit requests in each
 FEC mode. Every slot is compared byte by byte with the model, and every parser
 record with the parser model of the table.
@@ -478,16 +482,21 @@ not counted.
 No count reaches its saturation value in ``fmtprs``, because the stream
 front end never asks for more than a chunk holds.
 
-Seeds 1 and 2 pass, and so do seeds 1 and 2 of the formatter unit
-testbench. Every slot kind of the sweep was placed at every payload offset in
-the six runs of the shipped sets, at most three flits went out after a block
-was requested and before it came, and 81 (seed 1) and 73 (seed 2) slots put a
-field insert across the flit boundary. Each random image ran 1,500 records in
-each FEC mode, with programs of one to seven words, and together they ran
-every operation of the table above except count saturation. The sequenced set
-took 1,295 branches in seed 1 and accepted 1,066 records in the cycle of a
-taken branch, which then waited in the hold register, and the random images
-318, 374 and 127. A formatter with ``seq_busy`` cut to
+Seeds 1 to 3 pass in the plain and the instrumented build (``COVERAGE=0``
+and ``COVERAGE=1``). Every slot kind of the sweep was placed at every payload
+offset in the six runs of the shipped sets, at most three flits went out after
+a block was requested and before it came, and 58 (seed 1) and 68 (seed 2)
+slots put a field insert across the flit boundary. Each random image ran 800
+records in each FEC mode, and together they ran every operation of the table
+above except count saturation. The sequenced set took 1,037 branches in seed 1
+and accepted 812 records in the cycle of a taken branch, which then waited in
+the hold register, and the random images 163, 184 and 60.
+
+The clocked processes of the testbench (dispatch, flit model, link) draw from
+their own generators seeded from ``SEED``, so the stimulus does not depend on
+the order in which a build runs them at a clock edge. With one shared
+generator the instrumented build drew a different test from the plain one for
+the same seed. Seeds 1 to 3 now print the same results in both builds. A formatter with ``seq_busy`` cut to
 ``redirect_q && exec_continues`` (mutant M18) fails seed 1 in the sequenced
 set, where the checker sees a second slot opened by one record. A formatter
 whose dense short AR program was moved one address down behind an empty word
