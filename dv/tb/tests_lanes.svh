@@ -554,24 +554,33 @@ endtask
 // B asks for a recovery while A streams R data to it. B's receiver drops the
 // flits in flight, so A replays once from B's E when CONFIG ends. A stays
 // ACTIVE until its next marker beat, so the marker interval is short and
-// ACK_TIMEOUT is longer than that wait but shorter than the recovery. No
+// ACK_TIMEOUT is longer than that wait but shorter than half the recovery. No
 // timeout replay may come on top of the one from B's E, neither in the
-// REPLAYS counter nor on the lanes. At full rate the recovery takes about
-// 170 cycles, under twice ACK_TIMEOUT, so the lanes run at half rate to
-// stretch the retrain while the marker wait stays well inside ACK_TIMEOUT.
-localparam int SHORT_ACK_TIMEOUT = 120;
-localparam int SHORT_MARKER_INTERVAL = 16;
-localparam int RECOVERY_RATE_DIVIDER = 2;
+// REPLAYS counter nor on the lanes. At 0.512 Gb/s the retrain takes over 250
+// cycles while a marker period is 36.
+localparam int SHORT_ACK_TIMEOUT = 100;
+localparam int SHORT_MARKER_INTERVAL = 8;
+localparam int RECOVERY_RATE_DIVIDER = 4;
+
+// A setting that a run may override with +NAME=value, to tune a stimulus
+function automatic int test_knob(string name, int value);
+  int given;
+  if (!$value$plusargs({name, "=%d"}, given)) return value;
+  $display("%s set to %0d on the command line", name, given);
+  return given;
+endfunction
 
 task automatic test_recovery_one_replay();
   longint unsigned replays_before[SIDES], timeouts_before[SIDES];
   longint unsigned replays[SIDES], timeouts[SIDES];
   longint unsigned wire_before, wire_starts, start, took;
+  int ack_timeout;
+  ack_timeout = test_knob("ACK_TIMEOUT", SHORT_ACK_TIMEOUT);
   errors_expected = 1;
-  set_marker_interval(SHORT_MARKER_INTERVAL);
+  set_marker_interval(test_knob("MARKER_INTERVAL", SHORT_MARKER_INTERVAL));
   lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
-  write_both(REG_ACK_TIMEOUT, 32'(SHORT_ACK_TIMEOUT));
-  set_rate(RECOVERY_RATE_DIVIDER);
+  write_both(REG_ACK_TIMEOUT, 32'(ack_timeout));
+  set_rate(test_knob("RATE_DIVIDER", RECOVERY_RATE_DIVIDER));
   for (int i = 0; i < 40; i++) queue_read(1, make_read(int'(BURST_INCR), 63, 4, i % 8));
   wait_until_sent(0, 100, 200_000);
   for (int side = 0; side < SIDES; side++) begin
@@ -593,9 +602,10 @@ task automatic test_recovery_one_replay();
     timeouts[side] -= timeouts_before[side];
   end
   $display("recovery took %0d cycles with ACK_TIMEOUT %0d: REPLAYS A %0d B %0d, ACK_TIMEOUTS A %0d B %0d, replays seen A->B %0d",
-           took, SHORT_ACK_TIMEOUT, replays[0], replays[1], timeouts[0], timeouts[1], wire_starts);
-  if (took <= longint'(2 * SHORT_ACK_TIMEOUT)) begin
-    tb_fail($sformatf("the recovery took %0d cycles, too short against ACK_TIMEOUT", took));
+           took, ack_timeout, replays[0], replays[1], timeouts[0], timeouts[1], wire_starts);
+  if (took <= longint'(2 * ack_timeout)) begin
+    tb_fail($sformatf("stimulus: the recovery took %0d cycles, not over twice ACK_TIMEOUT %0d",
+                      took, ack_timeout));
   end
   if (replays[0] != 1) tb_fail($sformatf("side A counted %0d replays for one recovery", replays[0]));
   if (wire_starts != 1) tb_fail($sformatf("%0d replays on the A->B lanes for one recovery", wire_starts));
@@ -1144,11 +1154,13 @@ task automatic recover_without_down(string label);
   join
 endtask
 
+localparam int NOTICE_PACKET_BYTES = 60_000;
+
 // One stream packet from side sender whose flits carry notice words, and a
 // recovery started by the receiving side while it flows. The sender stays
 // ACTIVE until its next marker beat after the receiver's training words
 // reach it, so the receiver meets the forged words in every beat of that time.
-task automatic notice_round(int sender, int round);
+task automatic notice_round(int sender, int round, int packet_bytes);
   int receiver, training_lane, run, longest, in_window;
   int lanes[$];
   longint unsigned start, window_start, window_end, previous;
@@ -1168,7 +1180,7 @@ task automatic notice_round(int sender, int round);
   end
   forged_cycles.delete();
   forge_watch_dir = sender;
-  queue_packets(sender, 1, 60_000, 60_000);
+  queue_packets(sender, 1, packet_bytes, packet_bytes);
   start = cycle;
   while (forged_cycles.size() < 32) begin
     if (cycle - start > 20_000) tb_fail($sformatf("%s: the stream never forged a beat", label));
@@ -1220,16 +1232,20 @@ task automatic notice_round(int sender, int round);
                       label));
   end
   drain(DRAIN_TIMEOUT);
+  $display("%s: done at cycle %0d", label, cycle);
   if (sender == 0) source_a.forged = 0;
   else source_b.forged = 0;
 endtask
 
 task automatic test_notice_payload_all_beats();
+  int packet_bytes, rounds;
+  packet_bytes = test_knob("NOTICE_PACKET_BYTES", NOTICE_PACKET_BYTES);
+  rounds = test_knob("NOTICE_ROUNDS", 3);
   errors_expected = 1;
   lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
   set_stream_backpressure(0, 0);
   for (int sender = 0; sender < SIDES; sender++) begin
-    for (int round = 0; round < 3; round++) notice_round(sender, round);
+    for (int round = 0; round < rounds; round++) notice_round(sender, round, packet_bytes);
   end
   source_a.sparse = 1;
   source_b.sparse = 1;
@@ -1240,7 +1256,7 @@ endtask
 
 localparam int SINGLE_REPLAY_DIVIDER = 8;
 localparam int SINGLE_REPLAY_MARKER_INTERVAL = 8;
-localparam int SINGLE_REPLAY_ACK_TIMEOUT = 600;
+localparam int SINGLE_REPLAY_ACK_TIMEOUT = 300;
 
 // A->B R data at 0.256 Gb/s, and an A->B lane dies with DATA flits
 // unacknowledged. The ACK timer is held in RECOVERY, so A replays once, from
@@ -1251,12 +1267,13 @@ task automatic test_recovery_single_replay();
   longint unsigned last_ack_before, first_ack_after, recovery_span, ackless, outside;
   longint unsigned exits_before, locks_before;
   int lanes[$];
-  int e_seen;
+  int e_seen, ack_timeout;
+  ack_timeout = test_knob("ACK_TIMEOUT", SINGLE_REPLAY_ACK_TIMEOUT);
   errors_expected = 1;
-  set_marker_interval(SINGLE_REPLAY_MARKER_INTERVAL);
+  set_marker_interval(test_knob("MARKER_INTERVAL", SINGLE_REPLAY_MARKER_INTERVAL));
   lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
-  write_both(REG_ACK_TIMEOUT, 32'(SINGLE_REPLAY_ACK_TIMEOUT));
-  set_rate(SINGLE_REPLAY_DIVIDER);
+  write_both(REG_ACK_TIMEOUT, 32'(ack_timeout));
+  set_rate(test_knob("RATE_DIVIDER", SINGLE_REPLAY_DIVIDER));
   for (int i = 0; i < 16; i++) begin
     queue_read(1, make_read(int'(BURST_INCR), 63, 4, i % 8));
     queue_read(0, make_read(int'(BURST_INCR), 15, 4, i % 8));
@@ -1310,7 +1327,7 @@ task automatic test_recovery_single_replay();
   ackless = first_ack_after - last_ack_before;
   outside = (ackless > recovery_span) ? ackless - recovery_span : 0;
   $display("A: no ACK progress for %0d cycles, %0d of them with A's transmitter in training (ACK_TIMEOUT %0d)",
-           ackless, recovery_span, SINGLE_REPLAY_ACK_TIMEOUT);
+           ackless, recovery_span, ack_timeout);
   for (int side = 0; side < SIDES; side++) begin
     $display("side %s: REPLAYS %0d, ACK_TIMEOUTS %0d, NAK_RCVD %0d, NAK_SENT %0d, replay starts on the lanes %0d, NAKs sent on the lanes %0d",
              side_name(side), counts_after[side][CNT_REPLAYS] - counts_before[side][CNT_REPLAYS],
@@ -1320,10 +1337,9 @@ task automatic test_recovery_single_replay();
              flit_check[side].replay_starts - starts_before[side],
              flit_check[side].naks - naks_before[side]);
   end
-  if (ackless <= longint'(SINGLE_REPLAY_ACK_TIMEOUT) ||
-      outside >= longint'(SINGLE_REPLAY_ACK_TIMEOUT)) begin
+  if (ackless <= longint'(ack_timeout) || outside >= longint'(ack_timeout)) begin
     tb_fail($sformatf("stimulus: %0d cycles without ACK progress, %0d outside training, cannot tell the rule apart with ACK_TIMEOUT %0d",
-                      ackless, outside, SINGLE_REPLAY_ACK_TIMEOUT));
+                      ackless, outside, ack_timeout));
   end
 
   // Counted and seen on the lanes

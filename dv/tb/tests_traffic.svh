@@ -1236,26 +1236,32 @@ task automatic test_latency_all_kinds();
 endtask
 
 // Idle-link latency at a beat interval of D cycles: to the PHY at most
-// 6 + 2 (D - 1) cycles, from it at most 8 + (D - 1)
+// 6 + 2 (D - 1) cycles, or 6 + 3 (D - 1) when the PHY takes a marker beat
+// between the offer and the flit, and from the PHY at most 8 + (D - 1)
 localparam int REDUCED_RATE_PROBES = 12;
 
 task automatic test_latency_reduced_rates();
   int dividers[3] = '{2, 4, 8};
-  int worst_tx[3], worst_rx[3];
+  int worst_clear[3], worst_marker[3], worst_rx[3], clear_count[3], marker_count[3];
   string missed;
   missed = "";
   for (int r = 0; r < 3; r++) begin
-    int divider, tx_limit, rx_limit;
+    int divider, clear_limit, marker_limit, rx_limit;
     divider = dividers[r];
-    tx_limit = 6 + 2 * (divider - 1);
+    clear_limit = 6 + 2 * (divider - 1);
+    marker_limit = 6 + 3 * (divider - 1);
     rx_limit = 8 + (divider - 1);
-    worst_tx[r] = 0;
+    worst_clear[r] = 0;
+    worst_marker[r] = 0;
     worst_rx[r] = 0;
+    clear_count[r] = 0;
+    marker_count[r] = 0;
     set_rate(divider);
     repeat (500) @(posedge clk);
     for (int probe = 0; probe < REDUCED_RATE_PROBES; probe++) begin
-      int side, peer, tx_cycles, rx_cycles;
+      int side, peer, tx_cycles, rx_cycles, tx_limit, marker_met;
       bit message;
+      longint unsigned taken, offered;
       side = probe % 2;
       peer = 1 - side;
       message = 1'((probe / 2) % 2);
@@ -1324,21 +1330,50 @@ task automatic test_latency_reduced_rates();
           memory_a.ar_probe.disarm();
         end
       end
-      if (tx_cycles > tx_limit || rx_cycles > rx_limit) begin
-        missed = {missed, $sformatf("; %s %s->%s at divider %0d: to PHY %0d (limit %0d), from PHY %0d (limit %0d), offered at cycle %0d",
-                                    message ? "message" : "AR", side_name(side), side_name(peer),
-                                    divider, tx_cycles, tx_limit, rx_cycles, rx_limit,
-                                    model.slot_cycle[side][message ? URA_CHAN_MSG : URA_CHAN_AR] -
-                                    longint'(tx_cycles))};
+
+      // Sort the record by what the monitor saw between its offer and its flit
+      taken = model.slot_cycle[side][message ? URA_CHAN_MSG : URA_CHAN_AR];
+      offered = taken - longint'(tx_cycles);
+      marker_met = (side == 0) ? monitor_ab.marker_between(offered, taken) :
+          monitor_ba.marker_between(offered, taken);
+      if (marker_met < 0) begin
+        tb_fail($sformatf("latency probe at divider %0d: the marker history of %s->%s does not reach back to cycle %0d",
+                          divider, side_name(side), side_name(peer), offered));
       end
-      if (tx_cycles > worst_tx[r]) worst_tx[r] = tx_cycles;
+      $display("latency %s %s->%s at divider %0d: offered at cycle %0d, flit taken at cycle %0d, %s",
+               message ? "message" : "AR", side_name(side), side_name(peer), divider, offered,
+               taken, (marker_met == 1) ? "a marker beat on the way" : "no marker beat on the way");
+      tx_limit = (marker_met == 1) ? marker_limit : clear_limit;
+      if (tx_cycles > tx_limit || rx_cycles > rx_limit) begin
+        missed = {missed, $sformatf("; %s %s->%s at divider %0d %s: to PHY %0d (limit %0d), from PHY %0d (limit %0d), offered at cycle %0d",
+                                    message ? "message" : "AR", side_name(side), side_name(peer),
+                                    divider, (marker_met == 1) ? "with a marker beat" :
+                                    "without a marker beat", tx_cycles, tx_limit, rx_cycles,
+                                    rx_limit, offered)};
+      end
+      if (marker_met == 1) begin
+        marker_count[r]++;
+        if (tx_cycles > worst_marker[r]) worst_marker[r] = tx_cycles;
+      end else begin
+        clear_count[r]++;
+        if (tx_cycles > worst_clear[r]) worst_clear[r] = tx_cycles;
+      end
       if (rx_cycles > worst_rx[r]) worst_rx[r] = rx_cycles;
     end
-    $display("METRIC latency_tx_divider%0d %0d cycles, limit %0d", divider, worst_tx[r], tx_limit);
+    $display("METRIC latency_tx_divider%0d %0d cycles, limit %0d, %0d records without a marker beat on the way",
+             divider, worst_clear[r], clear_limit, clear_count[r]);
+    $display("METRIC latency_tx_marker_divider%0d %0d cycles, limit %0d, %0d records with a marker beat on the way",
+             divider, worst_marker[r], marker_limit, marker_count[r]);
     $display("METRIC latency_rx_divider%0d %0d cycles, limit %0d", divider, worst_rx[r], rx_limit);
+
+    // Both cases must have been met, or the bounds went unchecked
+    if (clear_count[r] == 0 || marker_count[r] == 0) begin
+      missed = {missed, $sformatf("; stimulus at divider %0d: %0d records without and %0d with a marker beat on the way, both cases wanted",
+                                  divider, clear_count[r], marker_count[r])};
+    end
   end
   set_rate(1);
-  if (missed != "") tb_fail({"reduced-rate latency over its limit", missed});
+  if (missed != "") tb_fail({"reduced-rate latency out of bounds or unchecked", missed});
 endtask
 
 // Test selection for this group

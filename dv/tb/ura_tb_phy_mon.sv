@@ -48,6 +48,10 @@ module ura_tb_phy_mon
   int replay_seq_at_exit = -1;
   int width_at_exit = 0;
 
+  // Cycles of the latest marker beats, oldest first
+  localparam int MARKER_HISTORY = 8;
+  longint unsigned marker_cycles[$];
+
   // Flit words that look like lane protocol words, by kind and lane
   longint unsigned lookalikes[LOOKALIKE_KINDS][URA_NUM_PHY_LANES];
 
@@ -83,6 +87,21 @@ module ura_tb_phy_mon
       end
     end
     return 1;
+  endfunction
+
+  function automatic void note_marker();
+    marker_cycles.push_back(cycle);
+    if (marker_cycles.size() > MARKER_HISTORY) void'(marker_cycles.pop_front());
+  endfunction
+
+  // Whether the PHY took a marker beat in a cycle from first to before last:
+  // 1 or 0, and -1 once the history no longer reaches back that far
+  function automatic int marker_between(longint unsigned first, longint unsigned last);
+    foreach (marker_cycles[i]) begin
+      if (marker_cycles[i] >= first && marker_cycles[i] < last) return 1;
+    end
+    if (marker_cycles.size() == MARKER_HISTORY && marker_cycles[0] > first) return -1;
+    return 0;
   endfunction
 
   function automatic void start();
@@ -166,6 +185,7 @@ module ura_tb_phy_mon
             markers++;
             locks++;
             lock_cycle = cycle;
+            note_marker();
             marker_count = tx_data[0][15:8];
             for (int l = 0; l < URA_NUM_PHY_LANES; l++) lane_xor[l] = 8'h00;
             width   = next_width;
@@ -210,6 +230,7 @@ module ura_tb_phy_mon
               if (flit_beat != 0) tb_fail($sformatf("%s: marker inside a flit", where()));
               period_beat = 0;
               markers++;
+              note_marker();
             end
           end else if (protocol_beat(tx_data)) begin
             leave_framing();
