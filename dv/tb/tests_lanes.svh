@@ -1149,6 +1149,11 @@ task automatic recover_without_down(string label);
                                side_name(side), cycle), forge_note()});
           end
         end
+
+        // Leave the APB port free for a few cycles. A poll that takes it
+        // again at once starves the link-up request and the state waits of
+        // the other branch, and the test then never ends.
+        repeat (4) @(posedge clk);
       end
     end
   join
@@ -1385,6 +1390,8 @@ endfunction
 function automatic void lanes_setup(string name);
   custom_link_up = 1;
   watchdog_limit = 6_000_000;
+  if (name == "notice_payload_all_beats") watchdog_limit = 300_000;
+  if (name inside {"recovery_single_replay", "recovery_one_replay"}) watchdog_limit = 100_000;
   monitor_ab.exits_allowed = 1;
   monitor_ba.exits_allowed = 1;
   if (name inside {"reversal_repair", "lane_corr_physical"}) set_reversed(1, 1);

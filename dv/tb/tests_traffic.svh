@@ -1394,6 +1394,8 @@ function automatic void traffic_setup(string name);
   end else if (name inside {"stream_goodput_16", "stream_goodput_8", "stream_goodput_4"}) begin
     watchdog_limit = 20_000_000;
     custom_link_up = 1;
+  end else if (name == "latency_reduced_rates") begin
+    watchdog_limit = 150_000;
   end else begin
     watchdog_limit = 6_000_000;
   end
