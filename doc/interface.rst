@@ -946,14 +946,16 @@ on at 16 lanes, for every record kind.
      - at most 6 cycles
      - at most 8 cycles
    * - a beat every D cycles (D = 2, 4 and 8 for 1.024, 0.512 and 0.256 Gb/s)
-     - at most 6 + 2 x (D - 1) cycles
+     - at most 6 + 2 x (D - 1) cycles, or 6 + 3 x (D - 1) when a marker beat
+       is taken on the way
      - at most 8 + (D - 1) cycles
 
 The transfer may wait for one beat to load the PHY output register and one
-more to be taken, which gives the 2 x (D - 1). At 2.048 Gb/s the 6 cycles
-include a marker beat that falls due on the way. At a lower rate a marker beat
-on the way costs D cycles instead of one, so the figure to the PHY may then be
-D - 1 cycles higher. For example, at 0.256 Gb/s a lone AR is on the lanes
-within 20 cycles, or 27 when a marker beat comes first.
+more to be taken, which gives the 2 x (D - 1). A marker beat is on the way
+when ``phy_tx_ready`` takes it after the first cycle of valid and before the
+first beat of the flit. At 2.048 Gb/s the 6 cycles include such a marker beat.
+At a lower rate it costs D cycles instead of one, hence the second bound. For
+example, at 0.256 Gb/s a lone AR is on the lanes within 20 cycles, or 27 when
+a marker beat comes first.
 Stream goodput is at least 95% of payload capacity for packets of 1 KB and
 longer, at every lane width and at 0.512 and 2.048 Gb/s per lane.

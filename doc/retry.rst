@@ -425,8 +425,8 @@ contents of the request register, the skid register and the RAM output. The
 formal proofs are described in the verification notes.
 
 At the top level, ``recovery_one_replay`` has side B ask for a recovery
-while side A streams read data to it, with ``MARKER_INTERVAL`` at 16, so that
-A follows within a few tens of cycles, and ``ACK_TIMEOUT`` at 120 cycles,
-less than half the recovery. It checks that ``REPLAYS`` of side A grows by
+while side A streams read data to it at 0.512 Gb/s per lane, with
+``MARKER_INTERVAL`` at 8, so that A follows within a few tens of cycles, and
+``ACK_TIMEOUT`` at 100 cycles, less than half the recovery (about 315 cycles). It checks that ``REPLAYS`` of side A grows by
 exactly one, that the flit checker sees exactly one replay on the A to B
 lanes, and that neither side counts an ACK timeout.

@@ -641,16 +641,19 @@ specification does not say what they carry.
        flit. The receiving side starts a recovery while it flows, by a
        link-up request just after its own marker beat (rounds 1 and 2) or by
        a dead lane (round 3), three rounds each way. Neither side may read
-       DOWN, and every transfer must be delivered
-     - fails (runs past the 10-minute wall-clock limit), listed in the known issues
+       DOWN, and every transfer must be delivered. The firmware polls
+       ``LINK_STATUS`` with 4 idle cycles between reads, so that the link-up
+       request and the state waits get the APB port
+     - STATUS_NOTICE
    * - ``recovery_single_replay``
-     - ``MARKER_INTERVAL`` 8, ``ACK_TIMEOUT`` 600, 0.256 Gb/s, reads both
+     - ``MARKER_INTERVAL`` 8, ``ACK_TIMEOUT`` 300, 0.256 Gb/s, reads both
        ways. An A->B lane dies with DATA flits unacknowledged. A must count
        one replay (beyond those its NAKs explain) and the A->B lanes must
        carry one, and neither side may count an ACK timeout. The test fails
        as a stimulus fault if A's ACK-less time is not over ``ACK_TIMEOUT``
-       or its part outside training is not under it
-     - fails on its own stimulus check, listed in the known issues
+       or its part outside training is not under it (512 ACK-less cycles,
+       128 of them outside training, on seeds 1 and 2)
+     - passes
 
 The peer bound in ``peer_down_below_4`` is two marker periods, the time in
 which a peer must recognize training words in a recovery, because
@@ -1172,10 +1175,13 @@ Test plan
      - idle link, FEC on, 16 lanes, at 1.024, 0.512 and 0.256 Gb/s per lane
        (a beat every D = 2, 4 and 8 cycles). Twelve AR and message probes
        per rate in both directions, half of them offered just before a
-       marker beat, each at a random phase of the ready strobe. The latency
-       to the PHY must stay within 6 + 2 (D - 1) cycles and from the PHY
-       within 8 + (D - 1)
-     - fails next to a marker beat at D = 4 and 8, listed in the known issues
+       marker beat, each at a random phase of the ready strobe. The PHY
+       monitor keeps the cycles of its last marker beats, so a record whose
+       flit met a marker beat on the way is held to 6 + 3 (D - 1) cycles to
+       the PHY and any other to 6 + 2 (D - 1). Every record must arrive
+       within 8 + (D - 1) from the PHY. A rate that never gives both cases
+       fails as a stimulus fault
+     - passes
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
 With the parser finishing a flit in the same cycle as its last slot when NOP
