@@ -6,7 +6,8 @@ requirements and the plan. Each row below is a case they could show failing,
 with the fix now in the design and the test or run that covers it. A second
 review of the plan added rows 10 to 14, and a code review of the first
 complete adapter added rows 15 to 22. A review of the adapter with every front
-end wired added rows 23 to 29.
+end wired added rows 23 to 29, and a review of the coverage, formal, mutant
+and first layout work added rows 30 to 36.
 
 .. list-table::
    :header-rows: 1
@@ -272,3 +273,76 @@ end wired added rows 23 to 29.
      - One lane-map function in the testbench package, and one probe class
        for both AXI models.
      - the whole top-level regression
+   * - 30
+     - The replay buffer SRAM took its address, write data and enables through
+       a multiplexer straight from the retry unit's input ports, so the
+       macro's 0.4 ns hold requirement fell on port-to-output paths that also
+       carry setup-critical logic, and hold repair in the ``ura_rty`` layout
+       stopped at -0.137 ns.
+     - high
+     - Every macro pin comes from a request register. Writes and replay
+       reads pass through it in the order they are decided, so there is one
+       access a cycle and a read reaches the RAM after the write of its
+       entry. A replay flit waits at the RAM output and one more in a skid
+       register, so a replay still sends one flit a cycle. The flit is built
+       from the offer, so ``lan_all_active`` no longer reaches
+       ``rty_itg_flit_t3``.
+     - retry unit testbench seeds 1 and 2; ``rty_link`` prove, progress and
+       reach (``make formal``); retry checker ``a_replay_port`` and
+       ``a_ram_read_written``; ``latency``, ``latency_all_kinds``,
+       ``nak_oldest_wrap``, ``replay_timeout``, ``nak_during_replay``,
+       ``lane_fail_mid_replay``, ``ber_1e5``; ``make -C syn synth TOP=ura_rty``
+       (every macro pin driven by a flop)
+   * - 31
+     - The SRAM receive queues wrote the two-port macro straight from the
+       parser record, and the read enable followed the port's ready in the
+       same cycle, so the macro's hold requirement fell on port-to-macro
+       paths.
+     - medium
+     - A write register one cycle ahead of the macro and a read request
+       registered one cycle ahead. Two holding slots, reserved in record
+       order by reads and by records written straight in, keep the port
+       behaviour and one record a cycle. A read and a write in one cycle
+       always name different entries.
+     - ``ura_vc_ram_queue_checker`` (no collision, live read, head ready);
+       ``vc_credit`` credit and service by induction (``make formal``);
+       scheduler unit testbench; ``latency_all_kinds``,
+       ``stream_goodput_16``; ``make -C syn synth TOP=ura_vc`` (every macro
+       pin driven by a flop)
+   * - 32
+     - ``recovery_single_replay`` and ``recovery_one_replay`` did not reach
+       their own preconditions (512 ACK-less cycles against an
+       ``ACK_TIMEOUT`` of 600, and a 213-cycle recovery against a bound of
+       240), and ``notice_payload_all_beats`` never ended, because its
+       back-to-back ``LINK_STATUS`` polls starved the link-up request on the
+       same APB port.
+     - medium
+     - ``ACK_TIMEOUT`` 300 against 512 ACK-less cycles, 384 of them in
+       training. 0.512 Gb/s, ``MARKER_INTERVAL`` 8 and ``ACK_TIMEOUT`` 100
+       against a 315-cycle recovery. The poll leaves the port free for 4
+       cycles between reads. Each test keeps its precondition check.
+     - ``recovery_single_replay``, ``recovery_one_replay``,
+       ``notice_payload_all_beats``
+   * - 33
+     - A record offered just before a marker beat took 22 cycles to the PHY
+       at D = 8 and 14 at D = 4, over the 6 + 2 x (D - 1) that the test
+       applied to every record, although a marker beat is a PHY beat too.
+     - low
+     - The specification gives 6 + 3 x (D - 1) when a marker beat is taken
+       on the way. The PHY monitor keeps the cycles of its marker beats, and
+       the test holds each record to the bound of its own case.
+     - ``latency_reduced_rates`` (worst with a marker beat 27 at D = 8 and
+       15 at D = 4, both at the bound)
+   * - 34
+     - The formatter and parser testbench failed on seed 2 in the
+       instrumented build only. It kept its count of late flits when it
+       dropped the credit request itself, and its clocked processes shared
+       one random generator, so builds that ordered them differently drew
+       different tests.
+     - low
+     - The credit model owns the request and restarts its count whenever no
+       block is due. Each clocked process has its own generator. The model
+       clears its accumulators at link-down, as the formatter does. The
+       design was not at fault.
+     - ``make unit UNIT=fmtprs`` seeds 1 to 3, plain and instrumented, with
+       the same output in both
