@@ -16,24 +16,25 @@ TB_F := dv/tb/tb.f
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 
 VL_COMMON := -Wall --top-module ura_top rtl/lint.vlt -f $(RTL_F)
-# The top-level testbench runs long tests, so it is compiled at -O1; the unit
-# testbenches run briefly and build fastest at -O0 (measured on the whole run)
-OPT_CFLAGS ?= -O1
-UNIT_OPT_CFLAGS ?= -O0
+OUTPUT_SPLIT ?= 20000
+OUTPUT_SPLIT_CFUNCS ?= 2000
 VL_BASE := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
-	--output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -CFLAGS "-std=c++17"
-VL_SIM := $(VL_BASE) -CFLAGS "$(OPT_CFLAGS)"
-VL_UNIT := $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)"
+	--output-split $(OUTPUT_SPLIT) --output-split-cfuncs $(OUTPUT_SPLIT_CFUNCS) -Wno-fatal \
+	-CFLAGS "-std=c++17"
 
-# Coverage. The default top-level build and the unit testbenches count lines,
-# branches and cover points, and every run writes its own data file, so the
-# regression runs once for both test and coverage. The dense build stays plain.
-COVERAGE ?= 1
-COV_DIR := $(BUILD)/coverage
-VL_COV := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
-cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/data/$(1).dat)
+# C++ optimisation of the testbenches, chosen on build plus run time of the
+# gate (see the verification notes)
+TB_OPT_CFLAGS ?= -O1
+GATE_OPT_CFLAGS ?= -O1
+UNIT_OPT_CFLAGS ?= -O0
+VL_COV := --coverage-line --coverage-user
 
-.PHONY: all lint elab test test-one regress units unit coverage formal synth pnr gls gls-x model mutants mutants-draw clean
+# The tests that depend on the format set, which the gate runs on the dense
+# and sequenced builds
+FORMAT_TESTS := $(sort $(shell sed 's/\#.*//' dv/tests/regress_seq.list | awk 'NF { print $$1 }'))
+SEQ_LIST := dv/tests/regress_seq.list
+
+.PHONY: all lint elab test test-one gate regress units cov-units unit coverage formal synth pnr gls gls-x model mutants mutants-draw clean
 
 all: lint test elab
 
@@ -49,63 +50,83 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
-# Top-level testbenches: the default format set, the dense set (FORMAT=1) and
-# the sequenced set (FORMAT=2)
+# Top-level testbenches. Every build has all the checkers. tb, tb_dense and
+# tb_seq hold every test of the default, dense (FORMAT=1) and sequenced
+# (FORMAT=2) format sets; the gate's dense and sequenced builds hold only the
+# tests of regress_seq.list, and cov/tb is the default build with coverage.
 TB_DEPS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv dv/sva/*.sv dv/tb/*)
 
-$(BUILD)/tb/Vtb_top: $(TB_DEPS)
-	mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(VL_SIM) $(VL_COV) --Mdir $(BUILD)/tb --top-module tb_top -o Vtb_top \
-		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || (tail -40 $(BUILD)/tb/build.log; exit 1)
+# $(1) build folder, $(2) C++ optimisation, $(3) further Verilator options
+define TB_BUILD
+$(BUILD)/$(1)/Vtb_top: $(TB_DEPS) $(if $(findstring TESTS,$(3)),$(SEQ_LIST))
+	mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(VL_BASE) -CFLAGS "$(2)" $(3) --Mdir $(BUILD)/$(1) --top-module tb_top -o Vtb_top \
+		-f $(RTL_F) -f $(TB_F) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+endef
 
-$(BUILD)/tb_dense/Vtb_top: $(TB_DEPS)
-	mkdir -p $(BUILD)/tb_dense
-	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/tb_dense --top-module tb_top -o Vtb_top -GFORMAT=1 \
-		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_dense/build.log 2>&1 || (tail -40 $(BUILD)/tb_dense/build.log; exit 1)
+$(eval $(call TB_BUILD,tb,$(TB_OPT_CFLAGS),))
+$(eval $(call TB_BUILD,tb_dense,$(TB_OPT_CFLAGS),-GFORMAT=1))
+$(eval $(call TB_BUILD,tb_seq,$(TB_OPT_CFLAGS),-GFORMAT=2))
+$(eval $(call TB_BUILD,tb_dense_gate,$(GATE_OPT_CFLAGS),-GFORMAT=1 -GTESTS='"$(FORMAT_TESTS)"'))
+$(eval $(call TB_BUILD,tb_seq_gate,$(GATE_OPT_CFLAGS),-GFORMAT=2 -GTESTS='"$(FORMAT_TESTS)"'))
+$(eval $(call TB_BUILD,cov/tb,$(TB_OPT_CFLAGS),$(VL_COV)))
 
-$(BUILD)/tb_seq/Vtb_top: $(TB_DEPS)
-	mkdir -p $(BUILD)/tb_seq
-	$(VERILATOR) $(VL_SIM) --Mdir $(BUILD)/tb_seq --top-module tb_top -o Vtb_top -GFORMAT=2 \
-		-f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_seq/build.log 2>&1 || (tail -40 $(BUILD)/tb_seq/build.log; exit 1)
-
-# One test: make test TEST=name SEED=n [FORMAT=dense|seq]. Without TEST, the whole regression.
+# make test is the gate: every unit testbench and every top-level test once in
+# the default build, and the format tests in the dense and sequenced builds.
+# make test TEST=name SEED=n [FORMAT=dense|seq] runs one test.
 test:
 ifeq ($(TEST),)
-	$(MAKE) -j3 regress JOBS=4
+	$(MAKE) gate
 else
 	$(MAKE) test-one
 endif
 
-TB_DIR := $(if $(filter dense,$(FORMAT)),tb_dense,$(if $(filter seq,$(FORMAT)),tb_seq,tb))
+FORMAT_DIR := $(if $(filter dense,$(FORMAT)),tb_dense,$(if $(filter seq,$(FORMAT)),tb_seq,tb))
+TB_DIR := $(FORMAT_DIR)$(if $(and $(FORMAT),$(filter $(TEST),$(FORMAT_TESTS))),_gate)
 
 test-one: $(BUILD)/$(TB_DIR)/Vtb_top
-	mkdir -p $(COV_DIR)/data
-	$(BUILD)/$(TB_DIR)/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-		$(if $(filter tb,$(TB_DIR)),$(call cov_file,$(TEST)_$(SEED)))
+	$(BUILD)/$(TB_DIR)/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+gate: $(BUILD)/tb/Vtb_top $(BUILD)/tb_dense_gate/Vtb_top $(BUILD)/tb_seq_gate/Vtb_top units
+	$(PYTHON) dv/run_regress.py --build $(BUILD) --one-seed --unit-seeds 1 --units "$(UNITS)" \
+		--bin $(BUILD)/tb/Vtb_top --list dv/tests/regress.list \
+		--dense-bin $(BUILD)/tb_dense_gate/Vtb_top --dense-list $(SEQ_LIST) \
+		--seq-bin $(BUILD)/tb_seq_gate/Vtb_top --seq-list $(SEQ_LIST)
+
+# The whole regression, every listed seed on the three full builds; run before
+# landing, outside CI
 regress: $(BUILD)/tb/Vtb_top $(BUILD)/tb_dense/Vtb_top $(BUILD)/tb_seq/Vtb_top units
-	$(PYTHON) dv/run_regress.py --bin $(BUILD)/tb/Vtb_top --dense-bin $(BUILD)/tb_dense/Vtb_top \
-		--list dv/tests/regress.list \
-		--seq-bin $(BUILD)/tb_seq/Vtb_top --seq-list dv/tests/regress_seq.list \
-		--units "$(UNITS)" --build $(BUILD) $(if $(filter 1,$(COVERAGE)),--coverage $(COV_DIR)/data)
+	$(PYTHON) dv/run_regress.py --build $(BUILD) --units "$(UNITS)" \
+		--bin $(BUILD)/tb/Vtb_top --list dv/tests/regress.list \
+		--dense-bin $(BUILD)/tb_dense/Vtb_top \
+		--seq-bin $(BUILD)/tb_seq/Vtb_top --seq-list $(SEQ_LIST)
 
-# Unit testbenches: dv/unit/<unit>/tb.f with top module tb_<unit>
+# Unit testbenches: dv/unit/<unit>/tb.f with top module tb_<unit>, plain in
+# $(BUILD)/unit and with coverage in $(BUILD)/cov/unit
 units: $(addprefix unit-build-,$(UNITS))
+cov-units: $(addprefix cov-unit-build-,$(UNITS))
 
 unit-build-%:
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VL_UNIT) $(VL_COV) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
+	$(VERILATOR) $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)" --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
 		-f dv/unit/$*/tb.f > $(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 
-unit: unit-build-$(UNIT)
-	mkdir -p $(COV_DIR)/data
-	$(BUILD)/unit/$(UNIT)/Vtb_$(UNIT) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-		$(call cov_file,unit_$(UNIT)_$(SEED))
+cov-unit-build-%:
+	mkdir -p $(BUILD)/cov/unit/$*
+	$(VERILATOR) $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)" $(VL_COV) --Mdir $(BUILD)/cov/unit/$* --top-module tb_$* \
+		-o Vtb_$* -f dv/unit/$*/tb.f > $(BUILD)/cov/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/cov/unit/$*/build.log; exit 1)
 
-# Coverage report of what the last test runs wrote; runs the regression when
-# there is no data
-coverage:
-	@if ! ls $(COV_DIR)/data/*.dat > /dev/null 2>&1; then $(MAKE) test; fi
+unit: unit-build-$(UNIT)
+	$(BUILD)/unit/$(UNIT)/Vtb_$(UNIT) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Coverage: its own instrumented builds run every unit testbench and every
+# default-build test once, then the data is merged and checked
+COV_DIR := $(BUILD)/coverage
+
+coverage: $(BUILD)/cov/tb/Vtb_top cov-units
+	$(PYTHON) dv/run_regress.py --build $(BUILD) --logs $(BUILD)/cov/logs --no-field-checks \
+		--one-seed --unit-seeds 1 --units "$(UNITS)" --unit-bin-dir $(BUILD)/cov/unit \
+		--bin $(BUILD)/cov/tb/Vtb_top --list dv/tests/regress.list --coverage $(COV_DIR)/data
 	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/data --out $(COV_DIR) \
 		--exclusions dv/coverage/exclusions.txt --cover-list dv/coverage/cover_points.txt --target 90
 
@@ -149,7 +170,7 @@ GLS_DIR = $(BUILD)/gls/tb$(if $(GLS_UNIT),_$(GLS_UNIT))
 
 $(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
 	mkdir -p $(dir $@)
-	$(VERILATOR) $(VL_SIM) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
+	$(VERILATOR) $(VL_BASE) -CFLAGS "$(TB_OPT_CFLAGS)" --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
 		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
 		$(GLS_NETLIST) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
 

@@ -1,48 +1,118 @@
 #!/usr/bin/env python3
-"""Runs the unit testbenches, the field checks and the top-level regression list."""
+"""Runs the unit testbenches, the field checks and the top-level test lists."""
 import argparse
 import concurrent.futures
 import os
 import re
 import subprocess
 import sys
+import time
 
 PASS_RE = re.compile(r"^(PASS|TEST \S+ SEED \d+ PASSED)")
 FAIL_RE = re.compile(r"^(FAIL|TEST \S+ SEED \d+ FAILED)")
 METRIC_RE = re.compile(r"^METRIC (\S+) (\S+)(?: (.*))?$")
-TIMEOUT_S = 600
+KNOWN_RE = re.compile(r'^(\S+)\s+(\d+|\*)(?:\s+(default|dense|seq))?\s+"((?:[^"\\]|\\.)+)"\s*(.*)$')
+BUILDS = ("default", "dense", "seq")
 
 
-def run(name, cmd, log_dir):
-    log_path = os.path.join(log_dir, re.sub(r"[^\w.-]", "_", name) + ".log")
+def cpu_count():
     try:
-        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=TIMEOUT_S, text=True, errors="replace")
-        out, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out", -1
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+def run(name, cmd, log_dir, timeout):
+    """Runs one job with its output in its own log and returns its verdict, times and metrics."""
+    log_path = os.path.join(log_dir, re.sub(r"[^\w.-]", "_", name) + ".log")
+    start = time.monotonic()
+    timed_out = False
     with open(log_path, "w") as log:
-        log.write(out)
-    lines = out.splitlines()
-    passed = code == 0 and any(PASS_RE.match(l) for l in lines) and not any(FAIL_RE.match(l) for l in lines)
-    reason = next((l for l in lines if FAIL_RE.match(l)), None) or (lines[-1] if lines else "no output")
+        try:
+            proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT)
+        except OSError as error:
+            log.write(f"cannot start: {error}\n")
+            return name, False, f"cannot start: {error}", [], log_path, 0.0, 0.0
+        # wait4 gives the CPU time of this child alone, which the thread pool cannot
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - start > timeout:
+                proc.kill()
+                pid, status, usage = os.wait4(proc.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.05)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    wall = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    with open(log_path, errors="replace") as log:
+        lines = [l.rstrip("\n") for l in log]
+    if timed_out:
+        with open(log_path, "a") as log:
+            log.write(f"\nwall-clock time-out after {timeout} s\n")
+    code = proc.returncode
+    passed = (not timed_out and code == 0 and any(PASS_RE.match(l) for l in lines)
+              and not any(FAIL_RE.match(l) for l in lines))
+    # The failure line that a known issue's signature is matched against
+    if timed_out:
+        reason = f"wall-clock time-out after {timeout} s"
+    else:
+        reason = next((l for l in lines if FAIL_RE.match(l)), None)
+        if reason is None:
+            last = next((l for l in reversed(lines) if l.strip()), "no output")
+            reason = f"{last} (exit {code})" if code != 0 else f"no PASS line: {last}"
     metrics = [m.groups() for m in (METRIC_RE.match(l) for l in lines) if m]
-    return name, passed, reason, metrics, log_path
+    return name, passed, reason.strip(), metrics, log_path, wall, cpu
+
+
+def read_known(path):
+    """Returns the known issues as a dict of (test, seed, build) to a list of compiled signatures."""
+    known = {}
+    if not os.path.exists(path):
+        return known
+    for number, line in enumerate(open(path), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = KNOWN_RE.match(text)
+        if not match:
+            sys.exit(f"{path}:{number}: cannot parse (name seed [default|dense|seq] \"signature\" reason): {text[:100]}")
+        test, seed, build, signature, _ = match.groups()
+        try:
+            pattern = re.compile(signature)
+        except re.error as error:
+            sys.exit(f"{path}:{number}: bad signature {signature!r}: {error}")
+        for one in (build,) if build else BUILDS:
+            known.setdefault((test, seed, one), []).append(pattern)
+    return known
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--bin", required=True)
+    parser.add_argument("--bin", default="", help="the testbench built with the default format set")
+    parser.add_argument("--list", default="", help="tests run on the default build")
     parser.add_argument("--dense-bin", default="", help="the testbench built with the dense format set")
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--dense-list", default="", help="tests run on the dense build (default: --list)")
     parser.add_argument("--seq-bin", default="", help="the testbench built with the sequenced format set")
-    parser.add_argument("--seq-list", default="", help="tests run only on the sequenced build")
+    parser.add_argument("--seq-list", default="", help="tests run on the sequenced build")
+    parser.add_argument("--one-seed", action="store_true",
+                        help="run each test of a list once, on the first seed listed for it")
     parser.add_argument("--units", default="")
+    parser.add_argument("--unit-bin-dir", default="", help="folder of the unit testbenches (default: BUILD/unit)")
+    parser.add_argument("--unit-seeds", default="1 2")
+    parser.add_argument("--no-field-checks", action="store_true", help="leave out dv/py/check_*.py")
     parser.add_argument("--build", default="build")
+    parser.add_argument("--logs", default="", help="log folder (default: BUILD/logs)")
     parser.add_argument("--known", default="dv/tests/known_issues.list")
     parser.add_argument("--coverage", default="",
-                        help="folder for the coverage data of the unit and default top-level runs")
+                        help="folder for the coverage data, one file per run of an instrumented testbench")
+    parser.add_argument("--jobs", type=int, default=cpu_count())
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one run in seconds")
     args = parser.parse_args()
+
+    known = read_known(args.known)
 
     # Every run writes its own coverage file, and a whole run starts afresh
     if args.coverage:
@@ -56,45 +126,24 @@ def main():
             return []
         return ["+verilator+coverage+file+" + os.path.join(args.coverage, name.replace(" ", "_") + ".dat")]
 
-    log_dir = os.path.join(args.build, "logs")
+    log_dir = args.logs or os.path.join(args.build, "logs")
     os.makedirs(log_dir, exist_ok=True)
 
-    known = set()
-    if os.path.exists(args.known):
-        for line in open(args.known):
-            # name, seed, optionally "dense" or "seq" for that build only, then the reason
-            fields = line.split("#")[0].split()
-            if fields:
-                seed = fields[1] if len(fields) > 1 and fields[1].isdigit() else "*"
-                if len(fields) > 2 and fields[2] in ("dense", "seq"):
-                    builds = (fields[2],)
-                else:
-                    builds = ("", "dense", "seq")
-                for build in builds:
-                    known.add((fields[0], seed, build))
-
-    def is_known(name):
-        fields = name.split() + [""]
-        return any((fields[0], seed, fields[2]) in known for seed in (fields[1], "*"))
-
+    # Top-level runs first, so the long ones start early and the short unit runs fill the end
     jobs = []
-    for unit in args.units.split():
-        binary = os.path.join(args.build, "unit", unit, "Vtb_" + unit)
-        for seed in (1, 2):
-            jobs.append((f"unit_{unit} {seed}", [binary, f"+SEED={seed}", f"+verilator+seed+{seed}",
-                                                  "+verilator+rand+reset+2"]
-                         + coverage_file(f"unit_{unit} {seed}")))
-    for script in sorted(os.listdir("dv/py")) if os.path.isdir("dv/py") else []:
-        if script.startswith("check_") and script.endswith(".py"):
-            jobs.append((f"py_{script[:-3]} 0", [sys.executable, os.path.join("dv/py", script)]))
-    # Every line of the main list runs on the default and the dense build, and
-    # the lines of the sequenced list on the sequenced build only
-    lists = [(args.list, (("", args.bin), (" dense", args.dense_bin)))]
+    lists = []
+    if args.bin:
+        lists.append((args.list, "", args.bin))
+    if args.dense_bin:
+        lists.append((args.dense_list or args.list, " dense", args.dense_bin))
     if args.seq_bin or args.seq_list:
         if not (args.seq_bin and args.seq_list):
             sys.exit("--seq-bin and --seq-list go together")
-        lists.append((args.seq_list, ((" seq", args.seq_bin),)))
-    for list_path, builds in lists:
+        lists.append((args.seq_list, " seq", args.seq_bin))
+    for list_path, label, binary in lists:
+        if not list_path:
+            sys.exit(f"no test list for the{label or ' default'} build")
+        seen = set()
         for line in open(list_path):
             fields = line.split("#")[0].split()
             if not fields:
@@ -102,30 +151,66 @@ def main():
             if len(fields) != 2 or not fields[1].isdigit():
                 sys.exit(f"{list_path}: cannot parse line: {line.strip()}")
             test, seed = fields
-            for label, binary in builds:
-                if binary:
-                    jobs.append((f"{test} {seed}{label}", [binary, f"+TEST={test}", f"+SEED={seed}",
-                                                           f"+verilator+seed+{seed}",
-                                                           "+verilator+rand+reset+2"]
-                                 + ([] if label else coverage_file(f"{test} {seed}"))))
+            if args.one_seed and test in seen:
+                continue
+            seen.add(test)
+            jobs.append((f"{test} {seed}{label}", [binary, f"+TEST={test}", f"+SEED={seed}",
+                                                   f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+                         + coverage_file(f"{test} {seed}{label}")))
+    unit_dir = args.unit_bin_dir or os.path.join(args.build, "unit")
+    for unit in args.units.split():
+        binary = os.path.join(unit_dir, unit, "Vtb_" + unit)
+        for seed in args.unit_seeds.split():
+            jobs.append((f"unit_{unit} {seed}", [binary, f"+SEED={seed}", f"+verilator+seed+{seed}",
+                                                  "+verilator+rand+reset+2"]
+                         + coverage_file(f"unit_{unit} {seed}")))
+    if not args.no_field_checks and os.path.isdir("dv/py"):
+        for script in sorted(os.listdir("dv/py")):
+            if script.startswith("check_") and script.endswith(".py"):
+                jobs.append((f"py_{script[:-3]} 0", [sys.executable, os.path.join("dv/py", script)]))
+    if not jobs:
+        sys.exit("nothing to run")
 
+    def signatures(name):
+        test, seed, *rest = name.split()
+        return known.get((test, seed, rest[0] if rest else "default"), [])
+
+    print(f"{len(jobs)} runs on {args.jobs} workers, wall-clock limit {args.timeout} s each", flush=True)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
-        for result in pool.map(lambda job: run(job[0], job[1], log_dir), jobs):
-            results.append(result)
-            name, passed, reason, metrics, _ = result
-            tag = "PASS" if passed else ("KNOWN" if is_known(name) else "FAIL")
-            print(f"{tag:6} {name}" + ("" if passed else f"  ({reason.strip()[:160]})"), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run, job[0], job[1], log_dir, args.timeout) for job in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            name, passed, reason, metrics, log_path, wall, cpu = future.result()
+            listed = signatures(name)
+            if passed:
+                tag = "FIXED" if listed else "PASS"
+            elif any(p.search(reason) for p in listed):
+                tag = "KNOWN"
+            else:
+                tag = "FAIL"
+            results.append((name, tag, reason, wall, cpu))
+            note = ""
+            if tag in ("FAIL", "KNOWN"):
+                note = f"  ({reason[:160]})"
+            if tag == "FAIL" and listed:
+                note += "  listed in the known issues with another failure"
+            print(f"{tag:6} {name}  {wall:.1f} s{note}", flush=True)
             for metric in metrics:
                 print(f"       METRIC {' '.join(x for x in metric if x)}")
 
-    failed = [r for r in results if not r[1] and not is_known(r[0])]
-    known_failed = [r for r in results if not r[1] and is_known(r[0])]
-    passed = [r for r in results if r[1]]
-    if known_failed:
-        print(f"{len(known_failed)} known issues failed as listed in {args.known}")
-    print(f"{len(passed)} passed, {len(failed)} failed")
-    sys.exit(1 if failed or not results else 0)
+    print("slowest runs (wall and CPU seconds, share of the wall-clock limit):")
+    for name, _, _, wall, cpu in sorted(results, key=lambda r: -r[3])[:10]:
+        print(f"  {name:40} {wall:8.1f} {cpu:8.1f}  {100 * wall / args.timeout:5.1f}%")
+    print(f"CPU time of all runs {sum(r[4] for r in results):.0f} s")
+
+    counts = {tag: sum(1 for r in results if r[1] == tag) for tag in ("PASS", "KNOWN", "FIXED", "FAIL")}
+    if counts["KNOWN"]:
+        print(f"{counts['KNOWN']} known issues failed as listed in {args.known}")
+    if counts["FIXED"]:
+        print(f"{counts['FIXED']} listed in {args.known} now pass and can leave the list: "
+              + ", ".join(r[0] for r in results if r[1] == "FIXED"))
+    print(f"{counts['PASS'] + counts['FIXED']} passed, {counts['FAIL']} failed")
+    sys.exit(1 if counts["FAIL"] else 0)
 
 
 if __name__ == "__main__":

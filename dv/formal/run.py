@@ -5,6 +5,7 @@ Exits non-zero unless every proof (every task of a file with tasks) ends in PASS
 tool, an sby error, a time-out or an UNKNOWN status is a failure.
 """
 import argparse
+import concurrent.futures
 import glob
 import os
 import re
@@ -12,6 +13,14 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
+
+
+def cpu_count():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
 
 
 def config_value(text, key):
@@ -80,7 +89,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one .sby file in seconds")
-    parser.add_argument("--jobs", type=int, default=2, help="tasks of one .sby file run at once")
+    parser.add_argument("--jobs", type=int, default=min(2, cpu_count()), help="tasks of one .sby file run at once")
+    parser.add_argument("--files", type=int, default=0,
+                        help=".sby files run at once (default: the cores divided by --jobs)")
     parser.add_argument("proofs", nargs="*", help="run only these proof folders")
     args = parser.parse_args()
 
@@ -98,11 +109,20 @@ def main():
 
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
+
+    def timed(sby):
+        start = time.monotonic()
+        results = run_file(sby, build, args.timeout, args.jobs)
+        return results, time.monotonic() - start
+
     failed = 0
-    for sby in files:
-        for proof, status, mode, depth in run_file(sby, build, args.timeout, args.jobs):
-            print(f"{proof:24} {status:8} {mode:6} depth {depth}", flush=True)
-            failed += status != "PASS"
+    workers = args.files or max(1, cpu_count() // args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for future in concurrent.futures.as_completed([pool.submit(timed, sby) for sby in files]):
+            results, wall = future.result()
+            for proof, status, mode, depth in results:
+                print(f"{proof:24} {status:8} {mode:6} depth {depth:4} ({wall:.0f} s for its file)", flush=True)
+                failed += status != "PASS"
     print(f"{failed} of the proofs did not pass" if failed else "every proof passed")
     sys.exit(1 if failed else 0)
 

@@ -20,18 +20,30 @@ EQUIVALENT = "dv/mutants/equivalent.txt"
 TIMEOUT_S = 900
 
 
+def cpu_count():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+# Two build jobs per mutant, and as many mutants at once as that leaves cores for
+BUILD_JOBS = min(2, cpu_count())
+WORKERS = max(1, cpu_count() // BUILD_JOBS)
+
+
 def test_command(test, build):
     """Returns the make command for a row's test and the binary that command builds."""
     kind, _, rest = test.partition(":")
     if kind == "unit":
         unit, _, seed = rest.partition(":")
         return (["make", "unit", f"UNIT={unit}", f"SEED={seed or 1}", f"BUILD={build}",
-                 "COVERAGE=0"],
+                 f"JOBS={BUILD_JOBS}"],
                 os.path.join(build, "unit", unit, "Vtb_" + unit))
     if kind == "top":
         name, _, seed = rest.partition(":")
         return (["make", "test-one", f"TEST={name}", f"SEED={seed or 1}", f"BUILD={build}",
-                 "COVERAGE=0"],
+                 f"JOBS={BUILD_JOBS}"],
                 os.path.join(build, "tb", "Vtb_top"))
     raise ValueError(f"unknown test {test}")
 
@@ -95,7 +107,7 @@ def main():
     root = os.path.abspath(args.build)
     os.makedirs(root, exist_ok=True)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, (os.cpu_count() or 2) // 2)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=WORKERS) as pool:
         for ident, status, test in pool.map(lambda r: run_one(r, root), chosen):
             results.append((ident, status))
             print(f"{ident:5} {status:22} {test}", flush=True)

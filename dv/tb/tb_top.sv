@@ -3,7 +3,9 @@
 
 module tb_top #(
     parameter ura_fmt_rom_pkg::fmt_set_e FORMAT = ura_fmt_rom_pkg::FMT_SET_DEFAULT,
-    parameter ura_fmt_rom_pkg::fmt_image_t FMT_IMAGE = ura_fmt_rom_pkg::fmt_image(FORMAT)
+    parameter ura_fmt_rom_pkg::fmt_image_t FMT_IMAGE = ura_fmt_rom_pkg::fmt_image(FORMAT),
+    // Test names separated by spaces; empty builds every test
+    parameter string TESTS = ""
 );
   import ura_pkg::*;
   import ura_tb_pkg::*;
@@ -832,6 +834,7 @@ module tb_top #(
 
   // Random read requests; a negative argument picks at random
   function automatic ura_addr_rec_t make_read(int burst_kind, int length, int size, int id);
+    /* verilator no_inline_task */
     ura_addr_rec_t rec;
     logic [63:0] page;
     int bytes, total, start;
@@ -1148,23 +1151,40 @@ module tb_top #(
   bit custom_link_up;
   bit test_go;
 
+  // Every test task and the tasks it calls are inlined into the test's
+  // initial block, which is most of the C++ of this testbench. A test left out
+  // of TESTS loses its initial block, so none of its code is compiled.
+  function automatic bit test_in_build(string name);
+    string padded;
+    if (TESTS == "") return 1'b1;
+    padded = {" ", TESTS, " "};
+    for (int i = 0; i + name.len() + 2 <= padded.len(); i++) begin
+      if (padded.substr(i, i + name.len() + 1) == {" ", name, " "}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // One initial block per test keeps each test in its own C++ function, so
   // the compiler never sees all tests inlined into one coroutine.
 `define URA_TEST(NAME) \
-  initial begin \
-    wait (test_go); \
-    if (test_name == `"NAME`") begin \
-      test_``NAME(); \
-      finish_pass(); \
+  if (test_in_build(`"NAME`")) begin : g_``NAME \
+    initial begin \
+      wait (test_go); \
+      if (test_name == `"NAME`") begin \
+        test_``NAME(); \
+        finish_pass(); \
+      end \
     end \
   end
 `define URA_TEST_THEN(NAME, AFTER) \
-  initial begin \
-    wait (test_go); \
-    if (test_name == `"NAME`") begin \
-      test_``NAME(); \
-      AFTER(); \
-      finish_pass(); \
+  if (test_in_build(`"NAME`")) begin : g_``NAME \
+    initial begin \
+      wait (test_go); \
+      if (test_name == `"NAME`") begin \
+        test_``NAME(); \
+        AFTER(); \
+        finish_pass(); \
+      end \
     end \
   end
 
@@ -1196,6 +1216,7 @@ module tb_top #(
     else if (lanes_has(test_name)) lanes_setup(test_name);
     else if (traffic_has(test_name)) traffic_setup(test_name);
     else tb_fail($sformatf("unknown test %s", test_name));
+    if (!test_in_build(test_name)) tb_fail($sformatf("test %s is not in this build", test_name));
 
     reset_all();
     if (!custom_link_up) link_up_both(first_fec);

@@ -30,6 +30,7 @@ end
 // Width 0 means fewer than 4 good lanes.
 function automatic void lane_map_of(logic [URA_NUM_PHY_LANES-1:0] failed, logic [1:0] spares,
                                     int cap, output int width, output int lane_of[URA_NUM_LANES]);
+  /* verilator no_inline_task */
   int usable[$];
   for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
     if (!failed[l] && (l < URA_NUM_LANES || spares[l-URA_NUM_LANES])) usable.push_back(l);

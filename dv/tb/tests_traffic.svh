@@ -13,6 +13,7 @@ localparam int STROBES_MIXED = 2;
 
 function automatic ura_tb_write make_write(int burst_kind, int length, int size, int id,
                                            int strobes);
+  /* verilator no_inline_task */
   ura_tb_write wr;
   logic [63:0] addr;
   int low, high;

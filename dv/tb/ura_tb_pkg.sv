@@ -63,6 +63,7 @@ package ura_tb_pkg;
 
   // Counters at REG_COUNTERS, in register order
   function automatic string counter_name(int index);
+    /* verilator no_inline_task */
     case (index)
       0: return "FLITS_SENT";
       1: return "FLITS_RCVD";
@@ -103,6 +104,7 @@ package ura_tb_pkg;
   localparam int CNT_FIFO_DROPS = 13;
 
   function automatic string side_name(int side);
+    /* verilator no_inline_task */
     return (side == 0) ? "A" : "B";
   endfunction
 
@@ -110,6 +112,7 @@ package ura_tb_pkg;
   localparam logic [8:0] GF_POLY = 9'h1A9;
 
   function automatic logic [7:0] gf_mul(logic [7:0] a, logic [7:0] b);
+    /* verilator no_inline_task */
     logic [8:0] acc_a;
     logic [7:0] product;
     acc_a   = {1'b0, a};
@@ -220,6 +223,7 @@ package ura_tb_pkg;
 
   // Lane word check byte: CRC-8 on x^8+x^2+x+1 over bits 31:8, most significant first
   function automatic logic [7:0] lane_crc8(logic [31:0] word);
+    /* verilator no_inline_task */
     logic [7:0] crc;
     logic feedback;
     crc = 8'h00;

@@ -90,10 +90,11 @@ done. See Known issues.
 
 | command | what it does |
 | --- | --- |
-| `make test` | unit testbenches, field checks and the top-level regression on the default, dense and sequenced builds, writing coverage data |
+| `make test` | the gate, run by CI: every unit testbench and field check on one seed, every top-level test once on the default build, and the format tests of `dv/tests/regress_seq.list` once each on the dense and sequenced builds, which hold only those tests |
 | `make test TEST=read_single SEED=1` | one top-level test (`FORMAT=dense` or `FORMAT=seq` for the other format sets) |
+| `make regress` | the whole regression, run before landing and not in CI: every unit testbench on seeds 1 and 2, `dv/tests/regress.list` on the default and dense builds and `dv/tests/regress_seq.list` on the sequenced build, with every listed seed |
 | `make unit UNIT=itg` | one unit testbench |
-| `make coverage` | merges the coverage data of the last `make test` and checks 90% of the RTL's lines and branches per unit and every cover point of the test plan (not yet in CI) |
+| `make coverage` | builds its own instrumented unit and default top-level testbenches in `build/cov`, runs every unit testbench and every default-build test once on them, and checks 90% of the RTL's lines and branches per unit and every cover point of the test plan |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the 30 mutation runs (deliberate test bugs, each in a copy of the tree) |
 | `make lint` | Verilator `-Wall` and slang on the behavioural and the SRAM-macro build |
