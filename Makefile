@@ -22,11 +22,15 @@ VL_BASE := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initi
 	--output-split $(OUTPUT_SPLIT) --output-split-cfuncs $(OUTPUT_SPLIT_CFUNCS) -Wno-fatal \
 	-CFLAGS "-std=c++17"
 
-# C++ optimisation of the testbenches, chosen on build plus run time of the
-# gate (see the verification notes)
+# C++ optimisation. Verilator puts the code that runs once (constructors and
+# the time-zero settle of the whole design, a fifth of a top-level build) in
+# its slow files, which build at -O0; only the per-cycle code of the top-level
+# testbenches is optimised. The unit testbenches run briefly and build fastest
+# at -O0 throughout.
 TB_OPT_CFLAGS ?= -O1
 GATE_OPT_CFLAGS ?= -O1
 UNIT_OPT_CFLAGS ?= -O0
+opt_flags = -MAKEFLAGS "OPT_FAST=$(1) OPT_GLOBAL=$(1) OPT_SLOW=-O0"
 VL_COV := --coverage-line --coverage-user
 
 # The tests that depend on the format set, which the gate runs on the dense
@@ -60,7 +64,7 @@ TB_DEPS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv dv/sva/*.sv dv/tb/*)
 define TB_BUILD
 $(BUILD)/$(1)/Vtb_top: $(TB_DEPS) $(if $(findstring TESTS,$(3)),$(SEQ_LIST))
 	mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VL_BASE) -CFLAGS "$(2)" $(3) --Mdir $(BUILD)/$(1) --top-module tb_top -o Vtb_top \
+	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(2)) $(3) --Mdir $(BUILD)/$(1) --top-module tb_top -o Vtb_top \
 		-f $(RTL_F) -f $(TB_F) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 endef
 
@@ -108,12 +112,12 @@ cov-units: $(addprefix cov-unit-build-,$(UNITS))
 
 unit-build-%:
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)" --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
+	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(UNIT_OPT_CFLAGS)) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
 		-f dv/unit/$*/tb.f > $(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 
 cov-unit-build-%:
 	mkdir -p $(BUILD)/cov/unit/$*
-	$(VERILATOR) $(VL_BASE) -CFLAGS "$(UNIT_OPT_CFLAGS)" $(VL_COV) --Mdir $(BUILD)/cov/unit/$* --top-module tb_$* \
+	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(UNIT_OPT_CFLAGS)) $(VL_COV) --Mdir $(BUILD)/cov/unit/$* --top-module tb_$* \
 		-o Vtb_$* -f dv/unit/$*/tb.f > $(BUILD)/cov/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/cov/unit/$*/build.log; exit 1)
 
 unit: unit-build-$(UNIT)
@@ -170,7 +174,7 @@ GLS_DIR = $(BUILD)/gls/tb$(if $(GLS_UNIT),_$(GLS_UNIT))
 
 $(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
 	mkdir -p $(dir $@)
-	$(VERILATOR) $(VL_BASE) -CFLAGS "$(TB_OPT_CFLAGS)" --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
+	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(TB_OPT_CFLAGS)) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
 		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
 		$(GLS_NETLIST) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
 
