@@ -31,7 +31,7 @@ TB_OPT_CFLAGS ?= -O1
 GATE_OPT_CFLAGS ?= -O1
 UNIT_OPT_CFLAGS ?= -O0
 opt_flags = -MAKEFLAGS "OPT_FAST=$(1) OPT_GLOBAL=$(1) OPT_SLOW=-O0"
-VL_COV := --coverage-line --coverage-user
+VL_COV := --coverage-line --coverage-user dv/tb/coverage.vlt
 
 # The tests that depend on the format set, which the gate runs on the dense
 # and sequenced builds
