@@ -98,7 +98,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one task in seconds")
-    parser.add_argument("--jobs", type=int, default=2, help="tasks run at once")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="tasks run at once")
     parser.add_argument("proofs", nargs="*", help="run only these proof folders")
     args = parser.parse_args()
 
