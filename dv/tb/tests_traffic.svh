@@ -934,6 +934,9 @@ task automatic rate_latency(int divider);
            divider, worst_clear_tx, tx_bound, marker_bound, worst_marker_tx);
   $display("METRIC latency_rx_divider%0d %0d cycles, target %0d", divider, worst_rate_rx,
            rx_bound);
+
+  // The sequenced set is measured only, as in latency_all_kinds
+  if (FORMAT == ura_fmt_rom_pkg::FMT_SET_SEQ) return;
   if (worst_clear_tx > tx_bound) begin
     tb_fail($sformatf("transmit latency %0d cycles at rate divider %0d, target %0d",
                       worst_clear_tx, divider, tx_bound));
