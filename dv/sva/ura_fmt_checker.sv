@@ -2,7 +2,9 @@
 module ura_fmt_checker
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
-(
+#(
+    parameter fmt_image_t IMAGE = FMT_IMAGE_DEFAULT
+) (
     input logic clk,
     input logic rst_n,
     input logic vc_fmt_valid_t1,
@@ -215,19 +217,48 @@ module ura_fmt_checker
     else block_place = BLOCK_LATER;
   end
 
+  // Slot kinds of the shipped sets. The first and middle chunks are exactly
+  // one payload long, so they are either first in a flit or straddle, and
+  // they get a cross of their own with those two classes only. A random image
+  // of the formatter and parser testbench can give any type any length, so
+  // its slots are not sampled.
+  localparam bit SHIPPED_IMAGE = (IMAGE == FMT_IMAGE_DEFAULT) || (IMAGE == FMT_IMAGE_DENSE) ||
+      (IMAGE == FMT_IMAGE_SEQ);
+
   // Sampled from a clocked block, so the kind and class are those of the
   // cycle that places the slot
   covergroup cg_fmt_slot_offset with function sample (
       logic [3:0] slot_kind, offset_class_e slot_offset
   );
-    cp_kind: coverpoint slot_kind {bins kind[] = {[1 : 13]};}
+    cp_kind: coverpoint slot_kind {
+      bins ar = {URA_SLOT_AR};
+      bins aw = {URA_SLOT_AW};
+      bins w_full = {URA_SLOT_W_FULL};
+      bins w_part = {URA_SLOT_W_PART};
+      bins r = {URA_SLOT_R};
+      bins b = {URA_SLOT_B};
+      bins strm_last = {URA_SLOT_STRM_LAST};
+      bins msg = {URA_SLOT_MSG};
+      bins strm_join = {URA_SLOT_STRM_JOIN};
+      bins ar_short = {FMT_SLOT_AR_SHORT};
+      bins aw_short = {FMT_SLOT_AW_SHORT};
+    }
     cp_offset: coverpoint slot_offset {
       bins first = {OFFSET_FIRST};
       bins middle = {OFFSET_INSIDE};
       bins ends = {OFFSET_ENDS};
       bins straddles = {OFFSET_STRADDLES};
     }
+    cp_payload_kind: coverpoint slot_kind {
+      bins strm_first = {URA_SLOT_STRM_FIRST};
+      bins strm_middle = {URA_SLOT_STRM_MID};
+    }
+    cp_payload_offset: coverpoint slot_offset {
+      bins first = {OFFSET_FIRST};
+      bins straddles = {OFFSET_STRADDLES};
+    }
     x_kind_offset: cross cp_kind, cp_offset;
+    x_payload_offset: cross cp_payload_kind, cp_payload_offset;
   endgroup
 
   covergroup cg_fmt_credit_place @(posedge clk iff (rst_n && place_start && credit_can_reserve &&
@@ -245,7 +276,9 @@ module ura_fmt_checker
   cg_fmt_credit_place credit_place = new();
 
   always_ff @(posedge clk) begin
-    if (rst_n && place_start && !lan_all_down) slot_offset.sample(exec_slot_kind, offset_class);
+    if (SHIPPED_IMAGE && rst_n && place_start && !lan_all_down) begin
+      slot_offset.sample(exec_slot_kind, offset_class);
+    end
   end
 
   // An inserted field whose bits lie on both sides of the flit boundary
@@ -259,7 +292,9 @@ module ura_fmt_checker
 
 endmodule
 
-bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
+bind ura_fmt ura_fmt_checker #(
+    .IMAGE(IMAGE)
+) u_ura_fmt_checker (
     .clk(clk),
     .rst_n(rst_n),
     .vc_fmt_valid_t1(vc_fmt_valid_t1),
