@@ -169,6 +169,7 @@ module tb_fmt;
   int unsigned stim_kind_mask;
   bit stim_junk;
   bit force_count;
+  bit addr_short;
   msg_form_e msg_form;
   take_mode_e take_mode;
   int unsigned take_pct;
@@ -540,9 +541,9 @@ module tb_fmt;
         addr_rec.attr.prot = 3'($urandom);
         addr_rec.attr.qos = 4'($urandom);
         addr_rec.attr.region = 4'($urandom);
-        if ($urandom_range(1)) begin
+        if (addr_short || $urandom_range(1) == 1) begin
           addr_rec.addr[63:32] = '0;
-          if ($urandom_range(1)) begin
+          if (addr_short || $urandom_range(1) == 1) begin
             addr_rec.attr.qos = '0;
             addr_rec.attr.region = '0;
           end
@@ -1440,6 +1441,16 @@ module tb_fmt;
         end
       end
 
+      // Short address slots of the dense set at every payload offset
+      if (dense_set) begin
+        addr_short = 1'b1;
+        for (int unsigned offset = 0; offset < payload_len(lan_all_fec_mode); offset++) begin
+          offset_case(KIND_AR, offset);
+          offset_case(KIND_AW, offset);
+        end
+        addr_short = 1'b0;
+      end
+
       // Credit blocks with slots straddling into them
       credit_model = 1'b1;
       credit_gap = 2;
@@ -1496,6 +1507,7 @@ module tb_fmt;
     stim_kind_mask = ALL_KINDS;
     stim_junk = 1'b1;
     force_count = 1'b0;
+    addr_short = 1'b0;
     msg_form = MSG_RANDOM;
     take_mode = TAKE_NEVER;
     take_pct = 50;
