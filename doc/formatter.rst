@@ -649,6 +649,19 @@ leaves part full. It takes nothing more, and the slot goes to byte 0 of the
 next flit, which it opens. A slot that crosses a flit boundary lands in both
 flits in the same cycle, and so does a field whose bits cross it.
 
+A slot crosses a boundary only when its last byte lies past it. A slot that
+ends exactly at the end of a flit stays in that flit, the fill pointer then
+sits on the next flit's byte 0, and the next slot opens that flit (taking the
+credit block if one is due). So a slot can be placed first in a flit, inside
+it, ending exactly at its end, or straddling into the next one. The first and
+middle stream chunks are exactly one payload long in every format set (52 or 58
+bytes). Unless such a slot opens its flit, it has at most L - 1 bytes of room
+there and straddles. These two chunk kinds are therefore only ever first in a
+flit or straddling. Every other slot can be shorter than a payload and can take
+all four placements. For example, with FEC on and 50 bytes of a front flit
+filled, a 2-byte B slot ends the flit exactly when no take happens in that
+cycle.
+
 ``fmt_rty_valid_t3`` is high when the window holds at least one byte and no
 multi-word program is still writing a slot that starts in the front flit. A
 multi-word program may open its slot in a front flit that is already valid,
@@ -769,8 +782,8 @@ front end, the testbench leaves chunk byte 56 of a first chunk at zero.
 Directed cases cover the latency of every kind, checked to the cycle against
 the program listings above (one cycle a word, as no default or dense program
 branches),
-300 cycles of one-word records and one flit a cycle, the longest slot of each chunk kind and a partial W slot
-at every payload offset, slots running into a credit flit, link down and reset
+300 cycles of one-word records and one flit a cycle, the longest slot of each chunk kind, a partial W slot
+and the short address slots of the dense set at every payload offset, slots running into a credit flit, link down and reset
 in mid-traffic with a record in the first cycle after each. The execute stage
 is also run alone with 20,000 random legal words against a model of the word
 encoding, covering the count extraction, saturation, count branch, slot header
