@@ -2,9 +2,7 @@
 module ura_fmt_checker
   import ura_pkg::*;
   import ura_fmt_rom_pkg::*;
-#(
-    parameter fmt_image_t IMAGE = FMT_IMAGE_DEFAULT
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic vc_fmt_valid_t1,
@@ -37,7 +35,8 @@ module ura_fmt_checker
     input logic credit_can_reserve,
     input logic credit_reserve_open,
     input logic credit_reserve_gap,
-    input logic credit_reserve_pad
+    input logic credit_reserve_pad,
+    input logic shipped_image
 );
 
   localparam int unsigned CREDIT_BITS = URA_CREDIT_BYTES * 8;
@@ -222,9 +221,6 @@ module ura_fmt_checker
   // they get a cross of their own with those two classes only. A random image
   // of the formatter and parser testbench can give any type any length, so
   // its slots are not sampled.
-  localparam bit SHIPPED_IMAGE = (IMAGE == FMT_IMAGE_DEFAULT) || (IMAGE == FMT_IMAGE_DENSE) ||
-      (IMAGE == FMT_IMAGE_SEQ);
-
   // Sampled from a clocked block, so the kind and class are those of the
   // cycle that places the slot
   covergroup cg_fmt_slot_offset with function sample (
@@ -276,7 +272,7 @@ module ura_fmt_checker
   cg_fmt_credit_place credit_place = new();
 
   always_ff @(posedge clk) begin
-    if (SHIPPED_IMAGE && rst_n && place_start && !lan_all_down) begin
+    if (shipped_image && rst_n && place_start && !lan_all_down) begin
       slot_offset.sample(exec_slot_kind, offset_class);
     end
   end
@@ -292,9 +288,9 @@ module ura_fmt_checker
 
 endmodule
 
-bind ura_fmt ura_fmt_checker #(
-    .IMAGE(IMAGE)
-) u_ura_fmt_checker (
+// The image test is a constant, so the checker stays one module for every
+// image and its cover point names do not change
+bind ura_fmt ura_fmt_checker u_ura_fmt_checker (
     .clk(clk),
     .rst_n(rst_n),
     .vc_fmt_valid_t1(vc_fmt_valid_t1),
@@ -327,5 +323,8 @@ bind ura_fmt ura_fmt_checker #(
     .credit_can_reserve(u_pack.can_reserve),
     .credit_reserve_open(u_pack.reserve_open),
     .credit_reserve_gap(u_pack.reserve_gap),
-    .credit_reserve_pad(u_pack.reserve_pad)
+    .credit_reserve_pad(u_pack.reserve_pad),
+    .shipped_image((IMAGE == ura_fmt_rom_pkg::FMT_IMAGE_DEFAULT) ||
+                   (IMAGE == ura_fmt_rom_pkg::FMT_IMAGE_DENSE) ||
+                   (IMAGE == ura_fmt_rom_pkg::FMT_IMAGE_SEQ))
 );
