@@ -1418,7 +1418,9 @@ checker in ``dv/sva``, so they count in the unit testbench as well as at the
 top level. Those that need both adapters or the channel settings are in
 ``dv/tb/ura_tb_cover.sv``, which is bound into ``tb_top`` once per side.
 Covergroups use plain crosses only, because Verilator ignores ``binsof``.
-A covergroup name stands for all its bins.
+Verilator names the bins of an array bin such as ``kind[]`` by their index
+from 0, not by value, so our covergroups give every value a bin of its own
+name. A covergroup name stands for all its bins.
 
 .. list-table::
    :header-rows: 1
@@ -1460,8 +1462,11 @@ A covergroup name stands for all its bins.
        straddling slot
    * - ``cg_fmt_slot_offset``
      - ``ura_fmt_checker``
-     - slot types 1 to 13 placed first in a flit, in the middle, ending
-       exactly at the flit end, and straddling into the next flit, crossed
+     - slots placed first in a flit, in the middle, ending exactly at the
+       flit end, and straddling into the next flit. Slot types 1 to 6 and 9
+       to 13 are crossed with all four, the first and middle chunks (one
+       payload long) with first and straddling only. Only the three shipped
+       ROM images are sampled
    * - ``cg_fmt_credit_place``
      - ``ura_fmt_checker``
      - a credit block placed at the start of a fresh flit, in the flit the
@@ -1495,13 +1500,42 @@ on the commit that added this section's sampling fix, 101 data files: every
 unit testbench on seeds 1 and 2 and every run of the default top-level
 build. Every unit meets the target. The covergroup ``cg_fmt_slot_offset`` is
 now sampled from a clocked block through ``sample()``, because the clocked
-form saw only slots placed first in a flit. Two of its 69 bins were never
-hit: a B slot and a joined stream slot (type 11) that end exactly at the end
-of a flit. Whether the formatter can place a joined slot that way, and which
-test could place a B slot there, has not been settled, so ``make coverage``
-fails on these two bins and is not yet part of CI. Every other cover point
-was hit. ``ura_top.sv`` holds only connections and continuous assignments,
-so it has no points.
+form saw only slots placed first in a flit. ``ura_top.sv`` holds only
+connections and continuous assignments, so it has no points.
+
+Every cover point was hit in that run except two of the 69 bins of the
+first form of ``cg_fmt_slot_offset``, ``kind[6]_x_ends`` and
+``kind[11]_x_ends``. They were first read as a B slot and a joined stream
+slot ending at a flit end. But ``kind[]`` held the types 1 to 13, and
+Verilator numbers such bins from 0, so they were a first stream chunk
+(type 7) and a short AR slot of the dense set (type 12) ending exactly at a
+flit end. The B and joined slots at a flit end were hit in
+``make unit UNIT=fmt SEED=1`` alone, 23 and 12 times (``kind[5]_x_ends``
+and ``kind[10]_x_ends``). A first chunk cannot be placed there, because the
+first and middle chunks are exactly one payload long (see Packing window in
+the formatter notes). In ``make unit UNIT=fmtprs SEED=1`` their bins for
+the middle of a flit, and the middle chunk's bin for the flit end, were hit
+all the same, by the random ROM images of that testbench, which can give
+any slot type any length. The covergroup was changed as follows, and it
+now has 67 bins.
+
+* Every slot kind has a bin of its own name (``b``, ``strm_join``,
+  ``ar_short`` and so on).
+* The two payload-long chunks are crossed with first and straddling only,
+  in ``x_payload_offset``.
+* Only the three shipped ROM images are sampled. The checker gets this as a
+  constant input from its ``bind``, not as a parameter, because Verilator
+  renames a checker module that has more than one parameter value and the
+  cover point names would change with it.
+
+The ``fmt`` unit testbench now also places the short address slots of the
+dense set at every payload offset in both FEC modes. With these changes
+every one of the 67 bins was hit in ``make unit UNIT=fmt SEED=1`` alone and
+again in ``SEED=2`` alone, among them ``b_x_ends`` (35 and 33 times),
+``strm_join_x_ends`` (13 and 14), ``ar_short_x_ends`` (3 and 4) and
+``aw_short_x_ends`` (2 and 4). The figures in the table below were not
+measured again, and ``make coverage`` after a whole ``make test`` has not
+been run with the new covergroup.
 
 .. list-table::
    :header-rows: 1
