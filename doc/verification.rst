@@ -1465,8 +1465,8 @@ name. A covergroup name stands for all its bins.
      - slots placed first in a flit, in the middle, ending exactly at the
        flit end, and straddling into the next flit. Slot types 1 to 6 and 9
        to 13 are crossed with all four, the first and middle chunks (one
-       payload long) with first and straddling only. Only the three shipped
-       ROM images are sampled
+       payload long) with first and straddling only. Only slots of the three
+       shipped ROM images reach a bin
    * - ``cg_fmt_credit_place``
      - ``ura_fmt_checker``
      - a credit block placed at the start of a fresh flit, in the flit the
@@ -1523,10 +1523,15 @@ now has 67 bins.
   ``ar_short`` and so on).
 * The two payload-long chunks are crossed with first and straddling only,
   in ``x_payload_offset``.
-* Only the three shipped ROM images are sampled. The checker gets this as a
-  constant input from its ``bind``, not as a parameter, because Verilator
-  renames a checker module that has more than one parameter value and the
-  cover point names would change with it.
+* Only the slots of the three shipped ROM images reach a bin. The checker
+  gets this as a constant input from its ``bind``, not as a parameter,
+  because Verilator renames a checker module that has more than one
+  parameter value and the cover point names would change with it. A random
+  image samples kind 0 and an offset class outside every bin. Leaving its
+  sample out altogether was tried first, and the never-sampled covergroup
+  instances then reported counts of several billion in
+  ``make unit UNIT=fmtprs SEED=1``. A small test case showed the same with
+  Verilator 5.052 for any covergroup whose sample call is constant-false.
 
 The ``fmt`` unit testbench now also places the short address slots of the
 dense set at every payload offset in both FEC modes. With these changes

@@ -184,7 +184,8 @@ module ura_fmt_checker
     OFFSET_FIRST,
     OFFSET_INSIDE,
     OFFSET_ENDS,
-    OFFSET_STRADDLES
+    OFFSET_STRADDLES,
+    OFFSET_NONE
   } offset_class_e;
 
   typedef enum int {
@@ -220,7 +221,10 @@ module ura_fmt_checker
   // one payload long, so they are either first in a flit or straddle, and
   // they get a cross of their own with those two classes only. A random image
   // of the formatter and parser testbench can give any type any length, so
-  // its slots are not sampled.
+  // its slots are sampled as kind 0 and OFFSET_NONE, which fall in no bin.
+  // They are not skipped, because in Verilator 5.052 a covergroup instance
+  // whose sample call is constant-false reported random counts.
+
   // Sampled from a clocked block, so the kind and class are those of the
   // cycle that places the slot
   covergroup cg_fmt_slot_offset with function sample (
@@ -272,8 +276,9 @@ module ura_fmt_checker
   cg_fmt_credit_place credit_place = new();
 
   always_ff @(posedge clk) begin
-    if (shipped_image && rst_n && place_start && !lan_all_down) begin
-      slot_offset.sample(exec_slot_kind, offset_class);
+    if (rst_n && place_start && !lan_all_down) begin
+      slot_offset.sample(shipped_image ? exec_slot_kind : 4'h0,
+                         shipped_image ? offset_class : OFFSET_NONE);
     end
   end
 
