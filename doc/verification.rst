@@ -1538,7 +1538,9 @@ dense set at every payload offset in both FEC modes. With these changes
 every one of the 67 bins was hit in ``make unit UNIT=fmt SEED=1`` alone and
 again in ``SEED=2`` alone, among them ``b_x_ends`` (35 and 33 times),
 ``strm_join_x_ends`` (13 and 14), ``ar_short_x_ends`` (3 and 4) and
-``aw_short_x_ends`` (2 and 4). The figures in the table below were not
+``aw_short_x_ends`` (2 and 4). ``make unit UNIT=fmtprs SEED=1`` passes
+with the final checker, with no count out of range, and hits 65 of the bins
+(not the two short address slots at a flit end). The figures in the table below were not
 measured again, and ``make coverage`` after a whole ``make test`` has not
 been run with the new covergroup.
 
