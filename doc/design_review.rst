@@ -7,7 +7,7 @@ with the fix now in the design and the test or run that covers it. A second
 review of the plan added rows 10 to 14, and a code review of the first
 complete adapter added rows 15 to 22. A review of the adapter with every front
 end wired added rows 23 to 29, and a review of the coverage, formal, mutant
-and first layout work added rows 30 to 36.
+and first layout work added rows 30 to 37.
 
 .. list-table::
    :header-rows: 1
@@ -346,3 +346,34 @@ and first layout work added rows 30 to 36.
        design was not at fault.
      - ``make unit UNIT=fmtprs`` seeds 1 to 3, plain and instrumented, with
        the same output in both
+   * - 35
+     - ``make coverage`` reported two bins of ``cg_fmt_slot_offset`` never
+       hit, read as a B slot and a joined stream slot ending at a flit end.
+       Verilator numbers the bins of ``kind[]`` from 0, so they were really a
+       first stream chunk, which cannot end a flit, and the dense set's short
+       AR slot. The random images of the formatter and parser testbench also
+       reached bins that no shipped image can.
+     - low
+     - Bins named by slot kind. First and middle chunks are one payload long
+       in every shipped set, so they are crossed with "first" and "straddles"
+       only, with the argument in the formatter notes. Random images sample
+       outside every bin. The formatter unit testbench places the dense
+       short address slots at every payload offset.
+     - ``make unit UNIT=fmt`` (67 of 67 bins on seed 1 alone);
+       ``make coverage``
+   * - 36
+     - CI built the whole regression three times over, with coverage and
+       every test compiled into each build (131 MB of C++), and ran two
+       seeds on each. It took about 53 minutes on 8 cores and could not
+       finish in two hours on a two-core machine. A known issue matched on
+       name and seed alone, so a wall-clock time-out passed as the listed
+       failure.
+     - medium
+     - ``make test`` is a one-seed gate whose dense and sequenced builds
+       hold only the format tests, and ``make regress`` is the whole
+       regression. Plain builds carry no coverage, and ``make coverage`` has
+       builds of its own. Code that runs once is compiled at -O0 (84.6 MB of
+       C++ in the default build). A known issue must match its failure line.
+       Every step takes its parallelism from ``nproc``, and ``.ci/run``
+       prints each step's wall and CPU time.
+     - ``.ci/run`` (step times in the README)

@@ -253,67 +253,141 @@ buffering are from ``apb_paddr`` to ``apb_pslverr`` (+4.40 ns) and from
 Units on their own
 ------------------
 
-The parser payload FIFO now shifts its entries toward the head, so the framer
-reads head and next from flops and no pointer drives the word multiplexers
-(see the parser notes). The slot position, the FEC mode and the framing half of
-the parser table are now held in local flops, with one copy of the position per
-group of window shifter multiplexers. Only the parser has been synthesized on
-its own so far, by ``make -C syn synth TOP=ura_prs`` on the working tree with
-those changes. ``ura_rty`` was run by ``make -C syn synth TOP=ura_rty`` on the
-working tree with the replay buffer request register described in the retry
-notes. ``ura_fmt`` and ``ura_lan`` have not been run on their own.
+Each unit was synthesized alone by ``make -C syn synth TOP=<unit>`` on the
+commits named in the table, one unit after another on a machine that was also
+running simulation builds. The RTL of ``ura_rty`` and ``ura_vc`` is that of the
+request registers in front of their SRAM macros (see the retry and scheduler
+notes), and every other unit is unchanged since. Every port of a unit alone
+gets the 30% input or output delay. Hold is the worst data or macro pin at the
+fast corner before any hold repair, from ``syn/sta.tcl``, which reports the
+``rst_n`` removal checks apart.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 14 12 19 19
+   :widths: 12 10 12 10 8 14 14 12 8
 
    * - unit
      - cells
      - area (um2)
      - registers
+     - macros
      - WNS as synthesized (ns)
      - WNS buffered (ns)
+     - hold (ns)
+     - commit
+   * - ``ura_ports``
+     - PORTS_CELLS
+     - PORTS_AREA
+     - PORTS_FLOPS
+     - 0
+     - PORTS_SYN
+     - PORTS_BUF
+     - PORTS_HOLD
+     - ``efe21af``
+   * - ``ura_vc``
+     - 86,252
+     - 2,550,000
+     - 9,325
+     - 25
+     - 2.559
+     - 2.754
+     - -0.241
+     - ``f8c7d97``
+   * - ``ura_fmt``
+     - 63,026
+     - 721,000
+     - 2,629
+     - 0
+     - -58.978
+     - 3.613
+     - 0.012
+     - ``5a4dd49``
    * - ``ura_prs``
-     - 126,259
-     - 1,590,000
-     - 5,147
-     - -11.025
-     - 4.263
+     - 116,014
+     - 1,610,000
+     - 5,178
+     - 0
+     - 4.244
+     - 4.735
+     - 0.021
+     - ``5a4dd49``
+   * - ``ura_itg``
+     - 53,319
+     - 659,000
+     - 1,126
+     - 0
+     - 0.884
+     - 1.701
+     - 0.028
+     - ``5a4dd49``
    * - ``ura_rty``
      - 7,383
      - 524,000
      - 1,096
+     - 8
      - 3.761
      - 3.695
+     - -0.274
+     - ``fe86e77``
+   * - ``ura_lan``
+     - 116,308
+     - 1,610,000
+     - 10,130
+     - 0
+     - -21.753
+     - 5.796
+     - 0.021
+     - ``5a4dd49``
 
-As synthesized, 4,490 of the 5,147 parser endpoints fail, and every one of the
-ten worst paths starts at ``u_fifo.entry_q[1]``'s credit flag, which drives 929
-loads (14.2 ns from clock to output). The strip select of the next payload is
-meant to be a gate that synthesis buffers, but synthesis folds the gate into the
-join multiplexers. The FIFO count (201 loads) comes next. After buffering, the
-worst path runs from ``csr_prs_table`` (30% input delay) through a field
-descriptor into ``prs_vc_rec_r6``, 53 cells and 25 levels deep, and the framing
-loop has 5.0 ns of slack. Before the slot position was held in flops, the unit
-gave -7.610 ns as synthesized and 2.142 ns buffered, with ``frame_start_r5``
-driving the window and type multiplexers. The parser does not yet meet timing
-without repair buffering.
+No path fails after buffering, so no RTL change was needed for timing. Two
+units fail as synthesized, each from one register with a large fanout that
+synthesis leaves unbuffered: ``hold_valid_q`` of the formatter's sequencer
+(-58.978 ns into ``exec_rec_q``) and ``u_tx.tx_hold_valid_t4`` of the lanes
+transmit side (-21.753 ns into its check and output registers). Buffering
+takes both above 3.6 ns. The parser now meets timing as synthesized. Its
+worst path runs from ``csr_prs_table`` (with the 30% input delay) through a
+field descriptor into ``prs_vc_rec_r6``, 49 cells and 22 levels deep, and the
+framing loop from ``slot_frame_hot_r5`` has 5.27 ns of slack buffered. In the
+integrity unit the deepest path is the syndrome and composite-field log from
+``lan_itg_flit_r2`` into ``u_rx.syndrome_r3``, 70 cells and 31 levels deep with
+1.70 ns of slack buffered. Inside ``ura_top`` that input comes from a flop of
+the lanes unit, not through the 4.69 ns input delay, so it has about that
+much more.
 
-In ``ura_rty`` every address, write data and enable pin of the eight replay
-buffer macros is driven by a flop of the request register. ``A_WEN`` and
-``A_REN`` pass one gate of the RAM wrapper, whose inputs are the enable and
-write enable flops, and the 38 data pins of the padding and the unused ACK
-field are tied off. Setup to the macro pins has 14.39 ns of slack, so the hold
-delay cells they need cost no setup margin elsewhere. With the ideal clock and
-before any hold repair, the worst hold slack at those pins is -0.274 ns at the
-fast corner (``A_DIN``, 0.383 ns required against 0.110 ns from the flop), and
--0.045 ns at ``A_ADDR``. The enables meet hold. The hold line of
-``sta_summary.txt`` reports only the first path group, the ``rst_n`` removal
-checks (0.114 ns buffered), so these figures come from ``report_checks -to``
-the macro pins on the same database. ``lan_all_active`` now reaches only
-``rty_fmt_take_t3`` and ``rty_lan_valid_t3`` (5.494 ns buffered), and the
-deepest paths run from ``vc_rty_freed`` to ``rty_fmt_credit_due`` (3.695 ns)
-and from ``lan_rty_peer_valid`` to ``rty_itg_flit_t3`` (3.948 ns). The request
-register and the skid register hold 965 of the 1,096 flops.
+The two negative hold figures are at SRAM macro pins. Both units now drive
+every macro address, data and enable pin from a flop, with about 14 ns of
+setup slack, so the layout's hold repair pads those nets without touching a
+critical path. In ``ura_rty`` ``A_WEN`` and ``A_REN`` pass one gate of the RAM
+wrapper whose inputs are flops, and the 38 data pins of the padding and the
+unused ACK field are tied off. The request and skid registers hold 965 of its
+1,096 flops. ``lan_all_active`` now reaches only ``rty_fmt_take_t3`` and
+``rty_lan_valid_t3``.
+
+The five largest sub-modules of each unit, by their own cells, come from
+``make -C syn submodules TOP=<unit>``, a Yosys synthesis to generic gates with
+the hierarchy kept. Those counts are gates, not library cells, so they rank
+the sub-modules but do not add up to the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - unit
+     - largest sub-modules (generic gates)
+   * - ``ura_ports``
+     - PORTS_SUBMODULES
+   * - ``ura_vc``
+     - VC_SUBMODULES
+   * - ``ura_fmt``
+     - ``u_pack`` 21,758, ``u_slot`` 15,518 (the only two)
+   * - ``ura_prs``
+     - ``u_fifo`` 23,839, ``u_window`` 4,103, each ``g_field[i].u_field.u_shift`` 1,128
+   * - ``ura_itg``
+     - ``u_rx`` 12,639, ``u_enc`` 11,394, each of the six ``u_rx.g_syndrome[i]`` logs 253
+   * - ``ura_rty``
+     - none, the unit is one module
+   * - ``ura_lan``
+     - ``u_rx`` 23,901, ``u_tx`` 16,619, ``u_rx.u_health`` 5,129, each of the 18 ``u_rx.g_lane[i].u_rx_lane`` about 1,290
 
 Runs on the current RTL
 -----------------------
