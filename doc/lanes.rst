@@ -51,7 +51,7 @@ While ``link_down_req`` is set the link stays DOWN.
 Every state but DOWN goes to DOWN on ``link_down_req``, on ``prt_lan_fatal``, on a CONFIG record whose FEC mode differs from ours, and on a rising ``link_up_req`` whose FEC mode differs from the latched one.
 In the last case the side stays in DOWN for one cycle and then starts TRAIN with the new mode, so a replay buffer kept over a recovery is never sent in the other FEC layout.
 TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when ``csr_all_cfg.train_timeout`` cycles pass without reaching ACTIVE (a value of 0 turns the timeout off).
-TRAIN and RECOVERY also go to DOWN when the receiver settles on fewer than 4 usable lanes.
+TRAIN and RECOVERY also go to DOWN when the receiver settles on fewer than 4 usable lanes (see Training and lock for how long that takes).
 TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when the peer sends link-down notice words.
 ACTIVE goes to DOWN when three or more lanes of one marker beat carry no marker (a wrong tag, lane number or marker count), no good lane carries a marker and fewer than three carry training words, or when three or more carry training words with the fresh-start bit.
 A peer that left ACTIVE sends no marker on any lane, and noise cannot forge one with the right lane number and count, so a single good marker is enough to show that the peer is still ACTIVE.
@@ -262,6 +262,10 @@ The first gives a straight lane and the second a reversed one (receive lane k ca
 The orientation with more locked lanes wins, and failed lanes are left out.
 The receiver is locked once that set of lanes has stayed the same for 63 cycles and gives at least 4 usable lanes.
 The wait lets lanes that trail by the lane skew, and the spares, join the set.
+A set of fewer than 4 usable lanes must stay the same for ``marker_interval`` + 64 beats, counted on the valid words of its lanes, before the receiver gives up and goes DOWN.
+This is because a peer that is still ACTIVE sends flits for up to one marker period after our training words reach it, and payload made of training words can lock a lane in that time.
+The margin covers both transmit drains, the four lock words, the channel and the pipeline, so by the end of the wait the peer's own training words have locked the other lanes and changed the set.
+For example, at the reset interval of 256 and full rate, a receiver left with 3 lanes goes DOWN about 320 cycles after the third lane locked.
 The set and the orientation are frozen when TRAIN or RECOVERY ends and shown in ``lan_csr_status``.
 
 Deskew

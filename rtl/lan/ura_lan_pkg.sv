@@ -39,6 +39,11 @@ package ura_lan_pkg;
   localparam int unsigned URA_LAN_NOTICE_WORDS = 4;
   localparam int unsigned URA_LAN_NOTICE_BITS = URA_LAN_INTERVAL_BITS + 1;
 
+  // Beats a set of fewer than 4 locked lanes must hold before we go DOWN, on
+  // top of one marker interval
+  localparam int unsigned URA_LAN_FEW_MARGIN = 64;
+  localparam int unsigned URA_LAN_FEW_BITS = URA_LAN_INTERVAL_BITS + 1;
+
   // Lane health
   localparam int unsigned URA_LAN_WINDOW_BITS = 6;
   localparam int unsigned URA_LAN_ERR_COUNT_BITS = URA_LAN_WINDOW_BITS + 1;

@@ -83,6 +83,9 @@ module ura_lan_rx
   ura_lan_mask_t lock_mask_q;
   logic [URA_LAN_SETTLE_BITS-1:0] settle_q;
   logic settled;
+  logic [URA_LAN_FEW_BITS-1:0] few_beats_q;
+  logic [URA_LAN_FEW_BITS-1:0] few_limit;
+  logic few_waited;
   logic locked_q;
   logic too_few_q;
   logic reversed_q;
@@ -217,10 +220,20 @@ module ura_lan_rx
   assign lock_mask = (orient_reversed ? locked_reversed : locked_straight) & ~failed;
   assign settled = (settle_q == '1);
 
+  // A peer that is still ACTIVE sends flits for up to a marker period after
+  // our training words reach it, and their payload can lock a few lanes. We
+  // therefore give up on a set of fewer than 4 lanes only after it has held
+  // for a marker interval plus a margin, counted in beats of its lanes, by
+  // which time the peer's own training words have locked the rest.
+  assign few_limit = URA_LAN_FEW_BITS'(csr_rx_marker_interval) +
+      URA_LAN_FEW_BITS'(URA_LAN_FEW_MARGIN);
+  assign few_waited = (few_beats_q >= few_limit);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_mask_q <= '0;
       settle_q <= '0;
+      few_beats_q <= '0;
       locked_q <= 1'b0;
       too_few_q <= 1'b0;
       reversed_q <= 1'b0;
@@ -228,6 +241,7 @@ module ura_lan_rx
     end else if (lock_clear) begin
       lock_mask_q <= '0;
       settle_q <= '0;
+      few_beats_q <= '0;
       locked_q <= 1'b0;
       too_few_q <= 1'b0;
       reversed_q <= 1'b0;
@@ -236,11 +250,17 @@ module ura_lan_rx
       lock_mask_q <= lock_mask;
       if (lock_mask != lock_mask_q || lock_mask == '0) begin
         settle_q <= '0;
-      end else if (!settled) begin
-        settle_q <= settle_q + 1'b1;
+        few_beats_q <= '0;
+      end else begin
+        if (!settled) begin
+          settle_q <= settle_q + 1'b1;
+        end
+        if (!few_waited && ((lane_valid_r1 & lock_mask) != '0)) begin
+          few_beats_q <= few_beats_q + 1'b1;
+        end
       end
       locked_q <= settled && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
-      too_few_q <= settled && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
+      too_few_q <= settled && few_waited && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
       reversed_q <= orient_reversed;
       good_lanes_q <= lock_mask;
     end
