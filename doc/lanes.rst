@@ -367,6 +367,7 @@ The following is not built yet.
 
 * Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
+* Payload from a peer that is still ACTIVE can lock 4 or more lanes of a recovering receiver with training words, and with the locked bit set in them it can also show the peer as locked. The receiver would then go on to DESKEW with those lanes alone, and the direction could come back narrower than its good lanes allow. This follows from the lock rules and has not been run.
 * The unit has not been through synthesis timing. The rank sums of ``ura_lan_map`` are the deepest new logic, and they are only loaded while a side trains.
 
 Verification
