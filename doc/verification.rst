@@ -642,7 +642,7 @@ specification does not say what they carry.
        link-up request just after its own marker beat (rounds 1 and 2) or by
        a dead lane (round 3), three rounds each way. Neither side may read
        DOWN, and every transfer must be delivered
-     - fails (runs past the 10-minute wall-clock limit), listed in the known issues
+     - passes on seeds 1 and 2, run alone in about 4 seconds each
    * - ``recovery_single_replay``
      - ``MARKER_INTERVAL`` 8, ``ACK_TIMEOUT`` 600, 0.256 Gb/s, reads both
        ways. An A->B lane dies with DATA flits unacknowledged. A must count
