@@ -644,7 +644,7 @@ specification does not say what they carry.
        DOWN, and every transfer must be delivered. The firmware polls
        ``LINK_STATUS`` with 4 idle cycles between reads, so that the link-up
        request and the state waits get the APB port
-     - STATUS_NOTICE
+     - passes on seeds 1 and 2, about 4 seconds each
    * - ``recovery_single_replay``
      - ``MARKER_INTERVAL`` 8, ``ACK_TIMEOUT`` 300, 0.256 Gb/s, reads both
        ways. An A->B lane dies with DATA flits unacknowledged. A must count
