@@ -7,7 +7,7 @@ with the fix now in the design and the test or run that covers it. A second
 review of the plan added rows 10 to 14, and a code review of the first
 complete adapter added rows 15 to 22. A review of the adapter with every front
 end wired added rows 23 to 29, and a review of the coverage, formal, mutant
-and first layout work added rows 30 to 37.
+and first layout work added rows 30 to 38.
 
 .. list-table::
    :header-rows: 1
@@ -377,3 +377,29 @@ and first layout work added rows 30 to 37.
        Every step takes its parallelism from ``nproc``, and ``.ci/run``
        prints each step's wall and CPU time.
      - ``.ci/run`` (step times in the README)
+   * - 37
+     - A side in RECOVERY locked one lane on stream payload made of training
+       words, sent by a peer still ACTIVE. After the 63-cycle settle it took
+       that one lane as all it had, went DOWN and cut an open stream packet
+       with its truncation beat, so payload could still take a link DOWN.
+     - high
+     - A set of fewer than 4 locked lanes must hold for ``MARKER_INTERVAL``
+       + 64 beats of its lanes before the receiver goes DOWN. By then the
+       peer's own training words have locked the other lanes. A real loss of
+       lanes goes DOWN about one marker interval later.
+     - ``notice_payload_all_beats`` (rounds 2 and 3), ``peer_down_below_4``,
+       ``notice_lookalike_payload``; lanes unit testbench
+   * - 38
+     - Every timing and area figure described RTL older than the parser,
+       stream port, ``LANE_CORR`` and SRAM input changes, because three
+       whole-design runs on later RTL stopped, and the timing script's hold
+       figure was that of the ``rst_n`` removal checks, which hid the SRAM
+       pins' hold.
+     - medium
+     - Each unit was synthesized on its own on the current RTL, and no path
+       fails after buffering. The timing script reports the worst data and
+       macro pin hold apart from the reset checks, and a make target ranks
+       each unit's sub-modules.
+     - ``make -C syn synth TOP=<unit>`` for all seven units,
+       ``make -C syn submodules TOP=<unit>``, ``make synth`` (see the
+       synthesis notes)
