@@ -1507,6 +1507,10 @@ name. A covergroup name stands for all its bins.
      - ``ura_rty_checker``
      - a NAK that names the oldest unacknowledged flit with 63 unacknowledged
        and the window wrapping past 255
+   * - ``ura_rty_checker.c_replay_from_last_sent``
+     - ``ura_rty_checker``
+     - a replay that starts from the flit sent in the cycle before, whose
+       replay copy is still in the request register
    * - ``ura_itg_checker.c_s0_nonzero_s1_zero``
      - ``ura_itg_checker``
      - a way with S0 nonzero and S1 zero, FEC on
@@ -1557,29 +1561,27 @@ name. A covergroup name stands for all its bins.
 Figures
 ~~~~~~~
 
-The figures below come from ``make coverage`` after one whole ``make test``
-on the commit that added this section's sampling fix, 101 data files: every
-unit testbench on seeds 1 and 2 and every run of the default top-level
-build. Every unit meets the target. The covergroup ``cg_fmt_slot_offset`` is
-now sampled from a clocked block through ``sample()``, because the clocked
-form saw only slots placed first in a flit. ``ura_top.sv`` holds only
-connections and continuous assignments, so it has no points.
+The figures below come from the ``make coverage`` step of one ``.ci/run`` on
+commit ``efe21af``: its own instrumented builds, every unit testbench on
+seed 1 and every default-build test of ``dv/tests/regress.list`` once. Every
+unit meets the target and every cover point of ``dv/coverage/cover_points.txt``
+was hit. That run stopped on one problem, the new cover point
+``ura_rty_checker.c_replay_from_last_sent`` (hit 3 times in the retry unit
+testbench and 3 times at the top level), which was not yet in the list. With
+it listed, ``dv/coverage/report.py`` passes on the same data.
+``ura_top.sv`` holds only connections and continuous assignments, so it has
+no points.
 
-Every cover point was hit in that run except two of the 69 bins of the
-first form of ``cg_fmt_slot_offset``, ``kind[6]_x_ends`` and
-``kind[11]_x_ends``. They were first read as a B slot and a joined stream
-slot ending at a flit end. But ``kind[]`` held the types 1 to 13, and
-Verilator numbers such bins from 0, so they were a first stream chunk
-(type 7) and a short AR slot of the dense set (type 12) ending exactly at a
-flit end. The B and joined slots at a flit end were hit in
-``make unit UNIT=fmt SEED=1`` alone, 23 and 12 times (``kind[5]_x_ends``
-and ``kind[10]_x_ends``). A first chunk cannot be placed there, because the
-first and middle chunks are exactly one payload long (see Packing window in
-the formatter notes). In ``make unit UNIT=fmtprs SEED=1`` their bins for
-the middle of a flit, and the middle chunk's bin for the flit end, were hit
-all the same, by the random ROM images of that testbench, which can give
-any slot type any length. The covergroup was changed as follows, and it
-now has 67 bins.
+The covergroup ``cg_fmt_slot_offset`` has 67 bins. Its first form had 69,
+two of which were never hit, ``kind[6]_x_ends`` and ``kind[11]_x_ends``.
+They were first read as a B slot and a joined stream slot ending at a flit
+end. But ``kind[]`` held the types 1 to 13, and Verilator numbers such bins
+from 0, so they were a first stream chunk (type 7) and a short AR slot of
+the dense set (type 12) ending exactly at a flit end. A first chunk cannot be
+placed there, because the first and middle chunks are exactly one payload
+long (see Packing window in the formatter notes). The random ROM images of
+the formatter and parser testbench hit such bins all the same, because they
+can give any slot type any length. The covergroup was changed as follows.
 
 * Every slot kind has a bin of its own name (``b``, ``strm_join``,
   ``ar_short`` and so on).
@@ -1591,20 +1593,14 @@ now has 67 bins.
   parameter value and the cover point names would change with it. A random
   image samples kind 0 and an offset class outside every bin. Leaving its
   sample out altogether was tried first, and the never-sampled covergroup
-  instances then reported counts of several billion in
-  ``make unit UNIT=fmtprs SEED=1``. A small test case showed the same with
-  Verilator 5.052 for any covergroup whose sample call is constant-false.
+  instances then reported counts of several billion. A small test case
+  showed the same with Verilator 5.052 for any covergroup whose sample call
+  is constant-false, so the counts of a covergroup instance that never
+  samples are not to be trusted.
 
-The ``fmt`` unit testbench now also places the short address slots of the
-dense set at every payload offset in both FEC modes. With these changes
-every one of the 67 bins was hit in ``make unit UNIT=fmt SEED=1`` alone and
-again in ``SEED=2`` alone, among them ``b_x_ends`` (35 and 33 times),
-``strm_join_x_ends`` (13 and 14), ``ar_short_x_ends`` (3 and 4) and
-``aw_short_x_ends`` (2 and 4). ``make unit UNIT=fmtprs SEED=1`` passes
-with the final checker, with no count out of range, and hits 65 of the bins
-(not the two short address slots at a flit end). The figures in the table below were not
-measured again, and ``make coverage`` after a whole ``make test`` has not
-been run with the new covergroup.
+The ``fmt`` unit testbench places the short address slots of the dense set
+at every payload offset in both FEC modes, so every bin is hit in
+``make unit UNIT=fmt SEED=1`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -1617,8 +1613,8 @@ been run with the new covergroup.
      - 100.00% (184/184)
      - 100.00% (220/220)
    * - ``vc``
-     - 100.00% (44/44)
      - 100.00% (58/58)
+     - 100.00% (76/76)
    * - ``fmt``
      - 96.39% (80/83)
      - 99.18% (121/122)
@@ -1629,8 +1625,8 @@ been run with the new covergroup.
      - 100.00% (21/21)
      - 100.00% (18/18)
    * - ``rty``
-     - 100.00% (46/46)
-     - 93.75% (30/32)
+     - 100.00% (54/54)
+     - 96.00% (48/50)
    * - ``lan``
      - 100.00% (162/162)
      - 100.00% (160/160)
@@ -1641,9 +1637,11 @@ been run with the new covergroup.
      - no points
      - no points
    * - ``total``
-     - 99.50% (595/598)
-     - 99.56% (675/678)
+     - 99.52% (617/620)
+     - 99.58% (711/714)
 
 The points never hit are three lines and a branch of ``fmt_image`` and
 ``fmt_count_max`` in ``rtl/fmt/ura_fmt_rom_pkg.sv`` and two ``else`` arms of
-``rtl/rty/ura_rty.sv`` (lines 370 and 446). They have not been looked into.
+``rtl/rty/ura_rty.sv`` (lines 463 and 539). They have not been looked into.
+The lanes change that holds a lock on fewer than 4 lanes came after this run
+and has not been measured for coverage.

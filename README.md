@@ -55,7 +55,8 @@ byte on the lanes. What works today:
   correction counts, interrupts and the parser table, and the C header
   `sw/ura_regs.h`;
 - the VC scheduler with weighted round robin, absolute credit accounting and
-  receive queues in SRAM macros behind the RAM wrapper;
+  receive queues in SRAM macros behind the RAM wrapper, every macro pin
+  driven by a flop;
 - the microcoded formatter, whose ROM image is a parameter (`IMAGE` of
   `ura_fmt`, `FMT_IMAGE` of `ura_top`, with `FORMAT` picking a shipped set).
   Three sets ship: the default set and a bit-dense set, whose programs are
@@ -69,22 +70,26 @@ byte on the lanes. What works today:
 - CRC-32, FEC encoding and the composite-field FEC decoder that corrects one
   symbol per way;
 - go-back-N retry with piggybacked ACKs, NAKs, ACK timeouts held outside
-  ACTIVE, and a replay buffer in SRAM macros;
+  ACTIVE, and a replay buffer in SRAM macros whose pins are driven by a
+  request register;
 - training with bring-up through single bit errors, deskew of up to 3 cycles,
   CONFIG exchange, markers at fixed beat positions, lane reversal, spare
   repair, degrade to 8 and 4 lanes under traffic, recovery, and a link-down
-  notice that no payload can imitate;
+  notice that no payload can imitate, nor a lock on payload during a
+  recovery;
 - idle NULL flits that give way to the next flit, so a lone record meets its
   latency bound at every lane rate;
 - every bound assertion checker of `dv/sva` in both adapters of the
   top-level testbench, as well as in the unit testbenches;
-- line, branch and cover-point coverage of the regression (`make coverage`),
-  SymbiYosys proofs of the FIFOs, the parser table guard, the retry link and
-  the credit loop (`make formal`), and 30 mutants (`make mutants`); formal
-  and mutants run in CI.
+- line, branch and cover-point coverage (`make coverage`), SymbiYosys proofs
+  of the FIFOs, the parser table guard, the retry link, the credit loop and
+  mutant M25 (`make formal`, all but one cover task by induction), and 30
+  mutants (`make mutants`), all three in CI;
+- every unit synthesized on its own on IHP SG13G2 with no failing path after
+  buffering.
 
-This is not yet a release: timing of the current RTL and the layout are not
-done. See Known issues.
+This is not yet a release: the layout of every unit and the gate-level test
+of the whole netlist are not done. See Known issues.
 
 ## Using it
 
@@ -108,7 +113,7 @@ The tools used are Verilator 5.052 with `verilator_coverage`, slang, Yosys
 with `read_slang`, SymbiYosys with yices and bitwuzla, Icarus Verilog for the
 gate-level reset check, Python 3 with the `galois` package, and zlib for the
 CRC reference. `.ci/run` installs the packages and runs lint, elab, test,
-formal and mutants.
+coverage, formal and mutants, printing the wall and CPU time of each step.
 
 ## Documents
 
@@ -150,59 +155,45 @@ formal and mutants.
 
 Features and checks not finished:
 
-- Timing. The whole design has not been synthesized on this RTL: two runs
-  were stopped before writing a netlist on a machine shared with many other
-  builds. The `LANE_CORR` population count, the stream ports, the parser
-  FIFO's registered flags and the lanes transmit change are untimed, and the
-  five largest sub-modules are not known. The figures above are from the
-  older commit `c60ca77`.
-- Layout. `make pnr` is set up per unit with the SRAM power grid, but no
-  module has finished: `ura_rty` stopped in hold repair, and `ura_itg`,
-  `ura_fmt`, `ura_vc` and the sub-modules of `ura_prs`, `ura_lan` and
-  `ura_ports` were not started. `ura_rty` has a path from its
-  `lan_all_active` input straight to its `rty_itg_flit_t3` output, with
-  0.09 ns of setup slack after the clock tree.
-- Gate-level checks ran with only `ura_rty` as a netlist. The whole-design
-  netlist does not exist yet.
-- `make coverage` is not in CI: two bins of `cg_fmt_slot_offset` (a B slot
-  and a joined stream slot ending exactly at the end of a flit) were never
-  hit, and it has not been settled whether the formatter can place the
-  joined slot there. `.ci/run` says so where the step would be.
-- The response-service proof of the credit loop is bounded (depth 8 from
-  reset), because its induction step needs a stronger invariant. The stream
-  ring is proved at 16 bytes, not its real 128, and the M25 miter is bounded
-  at depth 4 (the invariant that makes M25 equivalent is proved by
-  induction).
-- CI was not timed as one clean run, and its steps add up to about 53
-  minutes, over the half-hour aim.
+- Layout. `make pnr` lays out one unit at a time with the SRAM power grid.
+  LAYOUT_STATUS `ura_itg`, `ura_fmt`, `ura_vc` and the sub-modules of
+  `ura_prs`, `ura_lan` and `ura_ports` have not been laid out.
+- Whole-design synthesis and the gate-level test. TOP_STATUS The gate-level
+  reset check ran on `ura_rty` alone, and `make gls` last ran with the retry
+  unit as it was before its request register.
+- `make regress` (two seeds over the three full builds) was not run on this
+  tree. The gate (`make test`) and the single tests named in the design
+  review were run.
+- The stream ring is proved at 16 bytes, not its real 128 (a 64-byte ring
+  passed, the 128-byte one did not finish in 6.5 minutes).
+- CI was timed on a machine shared with other builds (see the table); its
+  two-core time is an estimate from the CPU time of each step.
 
 Known weaknesses:
 
-- A record offered just before a marker beat misses the reduced-rate bound
-  6 + 2 x (D - 1): 14 cycles at D = 4 and 22 at D = 8 (bounds 12 and 20),
-  because the marker takes a whole beat of D cycles. The specification
-  allows D - 1 more cycles in that case, and `latency_reduced_rates` fails
-  on it.
 - On an idle link two slots no longer share a flit, because an idle NULL
   gives way to a lone slot's flit at once. Slots still pack under load.
-- A link-down notice is now believed only after `MARKER_INTERVAL` + 4 words
-  in a row, so a peer goes DOWN about one marker period later than before
-  (up to 2,091 cycles at 0.256 Gb/s with an interval of 256). Both sides
-  must use the same `MARKER_INTERVAL`.
+- A link-down notice is believed only after `MARKER_INTERVAL` + 4 words in a
+  row, so a peer goes DOWN about one marker period later (up to 2,091 cycles
+  at 0.256 Gb/s with an interval of 256). Both sides must use the same
+  `MARKER_INTERVAL`.
+- A receiver left with fewer than 4 lanes goes DOWN only after that lane set
+  has held for `MARKER_INTERVAL` + 64 beats, so that payload locked during a
+  recovery cannot take the link DOWN. Payload that forges training words on
+  4 or more lanes during a recovery could still make the receiver deskew on
+  those lanes alone, so that direction would come back narrower than its good
+  lanes allow (found by reasoning, no test reaches it, see the lanes notes).
 - A side's ACK timer still runs while it stays ACTIVE after its peer has
   left, for up to one marker period, so `ACK_TIMEOUT` must be longer than
   that to keep one replay per recovery.
-- The sequenced format set with FEC off sent 4 flits without a due credit
-  block on seed 2 of the formatter and parser testbench, one more than it
-  allows. This happens only in the coverage-instrumented build (the plain
-  build passes), so an ordering race is suspected. Not yet analysed.
-- Tests whose stimulus does not yet reach their own preconditions:
-  `recovery_single_replay`, `recovery_one_replay` (the recovery is too short
-  against `ACK_TIMEOUT`) and `notice_payload_all_beats` (runs past the
-  regression's 10-minute limit). The replay counts of both recovery tests
-  met the rule where they were read.
+- The SRAM macro pins of `ura_rty` and `ura_vc` need hold buffers in layout
+  (-0.274 and -0.241 ns before repair), now on flop-to-macro nets with about
+  14 ns of setup slack.
 - Stream packets of 256 bytes reach about 94% of payload capacity (the
   target applies from 1 KB).
+- `ber_marker_window` is the longest gate run, about 195 s of CPU time
+  against the 600 s wall-clock limit.
 
-Failing tests are listed with their reasons in `dv/tests/known_issues.list`
-and reported as KNOWN by `make test`.
+`dv/tests/known_issues.list` is empty: every test of the gate passes. A test
+listed there is reported as KNOWN only when it fails with its listed failure
+line.
