@@ -67,7 +67,8 @@ timing: netlist
 
 # Generic-gate count of every sub-module of a unit, hierarchy kept, and the
 # five largest by their own cells. Run it on a unit, not on ura_top.
-SRAM_BLACKBOXES := $(foreach m,$(SRAM_MACROS),--blackboxed-module $(m))
+SRAM_BLACKBOXES := $(foreach m,$(SRAM_MACROS),--blackboxed-module $(m)) \
+	$(addprefix $(REPO)/,$(shell cat $(SYN_DIR)/sram_models.f))
 
 submodules: snapshot
 	cd $(SYN_BUILD) && yosys -q -p "read_slang -D SYNTHESIS -D URA_SRAM_MACROS --keep-hierarchy \
