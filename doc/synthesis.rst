@@ -276,12 +276,12 @@ fast corner before any hold repair, from ``syn/sta.tcl``, which reports the
      - hold (ns)
      - commit
    * - ``ura_ports``
-     - PORTS_CELLS
-     - PORTS_AREA
-     - PORTS_FLOPS
+     - 296,543
+     - 3,720,000
+     - 22,157
      - 0
-     - PORTS_SYN
-     - PORTS_BUF
+     - -49.164
+     - 1.134
      - PORTS_HOLD
      - ``efe21af``
    * - ``ura_vc``
@@ -339,12 +339,19 @@ fast corner before any hold repair, from ``syn/sta.tcl``, which reports the
      - 0.021
      - ``5a4dd49``
 
-No path fails after buffering, so no RTL change was needed for timing. Two
-units fail as synthesized, each from one register with a large fanout that
+No path fails after buffering, so no RTL change was needed for timing. Three
+units fail as synthesized, each from registers with a large fanout that
 synthesis leaves unbuffered: ``hold_valid_q`` of the formatter's sequencer
-(-58.978 ns into ``exec_rec_q``) and ``u_tx.tx_hold_valid_t4`` of the lanes
-transmit side (-21.753 ns into its check and output registers). Buffering
-takes both above 3.6 ns. The parser now meets timing as synthesized. Its
+(-58.978 ns into ``exec_rec_q``), ``u_tx.tx_hold_valid_t4`` of the lanes
+transmit side (-21.753 ns into its check and output registers) and the read
+pointer of the stream input's segment FIFO in the ports (-49.164 ns into the
+chunker). Buffering takes them to 3.613, 5.796 and 1.134 ns. The ports are
+now the tightest unit. Their worst paths run from ``s_axis_tkeep`` (with the
+30% input delay) through the compaction network into the stream input's
+record and segment FIFOs, 81 cells and 28 levels deep, and from
+``vc_prt_strm_rec_r6`` into the stream output's fill count (1.138 ns). The
+``LANE_CORR`` population counts, which failed at -12.678 ns as chained adds,
+are no longer among the ten worst paths. The parser now meets timing as synthesized. Its
 worst path runs from ``csr_prs_table`` (with the 30% input delay) through a
 field descriptor into ``prs_vc_rec_r6``, 49 cells and 22 levels deep, and the
 framing loop from ``slot_frame_hot_r5`` has 5.27 ns of slack buffered. In the
