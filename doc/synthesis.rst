@@ -282,7 +282,7 @@ fast corner before any hold repair, from ``syn/sta.tcl``, which reports the
      - 0
      - -49.164
      - 1.134
-     - PORTS_HOLD
+     - 0.021
      - ``efe21af``
    * - ``ura_vc``
      - 86,252
@@ -382,9 +382,9 @@ the sub-modules but do not add up to the table above.
    * - unit
      - largest sub-modules (generic gates)
    * - ``ura_ports``
-     - PORTS_SUBMODULES
+     - not measured, the generic synthesis of the ports had not finished after 90 minutes on the shared machine
    * - ``ura_vc``
-     - VC_SUBMODULES
+     - each flop receive queue FIFO of AR and AW (``g_rx[0]``, ``g_rx[1]``) 4,091, the SRAM queue of the stream channel (``g_rx[5]``) 3,990, the message queue FIFO (``g_rx[6]``) 2,626, the stream ingress FIFO (``g_tx[5]``) 1,433
    * - ``ura_fmt``
      - ``u_pack`` 21,758, ``u_slot`` 15,518 (the only two)
    * - ``ura_prs``
@@ -402,13 +402,12 @@ Runs on the current RTL
 The whole design has not been synthesized on the current RTL. A run of
 ``make -C syn synth`` on ``05ad41e`` stopped after 55 minutes in the Yosys
 sharing pass, which is now turned off (``-noshare``). Two later runs with
-``-noshare``, on ``66d2c51`` and on ``ca2c8b1``, were stopped before they
-wrote a netlist: the first stopped inside ABC, its process gone,
-and the second was killed for memory after 31 minutes, on a
-machine shared with many other builds. The ``LANE_CORR`` counters, the stream
-ports, the parser FIFO's registered flags and the lanes transmit changes
-therefore have no timing figure, and the tables above stay those of
-``c60ca77``.
+``-noshare`` were stopped before they wrote a netlist, one inside ABC and one
+killed for memory. A run on ``efe21af``, started after the seven units on a
+machine shared with simulation and layout runs, was still in technology
+mapping after an hour, when these notes were written. The figures of the
+whole design in Results above are therefore those of ``c60ca77``, and the
+per-unit table above is the current timing estimate.
 
 Layout
 ------
@@ -602,8 +601,20 @@ budgets. After the clock tree that path held four hold delay cells (2.6 ns),
 put there for the hold checks of the SRAM inputs that shared its nets, and
 only 7 logic levels. The layout runs above are of the RTL before the replay
 buffer request register. Since then no input port reaches a macro pin and
-``lan_all_active`` no longer reaches ``rty_itg_flit_t3``, but the layout has
-not been run again.
+``lan_all_active`` no longer reaches ``rty_itg_flit_t3``, and a fifth run was made on that RTL by
+``make pnr TOP=ura_rty``.
+
+The fifth run placed the request-register RTL, 7,383 cells and the eight
+macros. After the clock tree the worst setup slack was +0.31 ns at the slow
+corner with no failing endpoint, and the hold repair found 1,622 endpoints
+to fix and added 2,411 hold buffers, most of them on the flop-to-macro nets.
+The global route had no overflow on any layer (13.9% of the routing
+resources used), but the repair after global routing stopped on a router
+error (GRT-0183, heap underflow during 3D maze routing on one net). The run
+was resumed from the clock tree with ``SKIP_INCREMENTAL_REPAIR=1``, which
+leaves out that repair, and was still in detailed routing (about 2,000
+violations left after the second pass) when these notes were written. Its
+final slack, DRC count and unrouted nets are therefore not known.
 
 Gate-level checks
 -----------------
