@@ -173,7 +173,8 @@ def main():
 
     def signatures(name):
         test, seed, *rest = name.split()
-        return known.get((test, seed, rest[0] if rest else "default"), [])
+        build = rest[0] if rest else "default"
+        return known.get((test, seed, build), []) + known.get((test, "*", build), [])
 
     print(f"{len(jobs)} runs on {args.jobs} workers, wall-clock limit {args.timeout} s each", flush=True)
     results = []
