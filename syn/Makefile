@@ -66,18 +66,19 @@ timing: netlist
 		-log $(REPORTS)/sta.log $(SYN_DIR)/sta.tcl
 
 # Generic-gate count of every sub-module of a unit, hierarchy kept, and the
-# five largest by their own cells. Run it on a unit, not on ura_top.
-SRAM_BLACKBOXES := $(foreach m,$(SRAM_MACROS),--blackboxed-module $(m)) \
+# five largest by their own cells. Run it on a unit, not on ura_top; a unit
+# of one module lists none.
+SRAM_SLANG_ARGS := $(foreach m,$(SRAM_MACROS),--blackboxed-module $(m)) \
 	$(addprefix $(REPO)/,$(shell cat $(SYN_DIR)/sram_models.f))
 
 submodules: snapshot
 	cd $(SYN_BUILD) && yosys -q -p "read_slang -D SYNTHESIS -D URA_SRAM_MACROS --keep-hierarchy \
-		--ignore-assertions $(SRAM_BLACKBOXES) --top $(TOP) $$(tr '\n' ' ' < files.txt); \
+		--ignore-assertions $(SRAM_SLANG_ARGS) --top $(TOP) $$(tr '\n' ' ' < files.txt); \
 		hierarchy -top $(TOP); synth -top $(TOP) -noshare; tee -q -o submodules_stat.txt stat"
 	awk '/^=== design hierarchy/ { exit } /^=== / { name = $$2 } / cells$$/ && name != "$(TOP)" { \
 		print $$1, name; name = "" }' $(SYN_BUILD)/submodules_stat.txt | sort -rn | head -5 \
 		| tee $(SYN_BUILD)/submodules.txt
-	test -s $(SYN_BUILD)/submodules.txt
+	test -s $(SYN_BUILD)/submodules_stat.txt
 
 # Layout of one module in build/pnr/<module>. Without TOP the modules of
 # PNR_MODULES are laid out in turn, smallest first.
