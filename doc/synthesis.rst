@@ -392,7 +392,7 @@ the sub-modules but do not add up to the table above.
    * - ``ura_itg``
      - ``u_rx`` 12,639, ``u_enc`` 11,394, each of the six ``u_rx.g_syndrome[i]`` logs 253
    * - ``ura_rty``
-     - none, the unit is one module
+     - only the RAM wrapper ``u_replay_ram`` (10 gates) around the eight macros
    * - ``ura_lan``
      - ``u_rx`` 23,901, ``u_tx`` 16,619, ``u_rx.u_health`` 5,129, each of the 18 ``u_rx.g_lane[i].u_rx_lane`` about 1,290
 
