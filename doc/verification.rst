@@ -82,6 +82,11 @@ Testbench structure
        encoding from the default layouts, the reference model and the flit
        checker, the lane map of one beat that the channel and the monitor
        share, and the latency probe of the AXI host and memory ports
+   * - ``ura_tb_cover``
+     - one per side, bound into ``tb_top``. Samples the cover points seen
+       from the testbench: flit types sent and received, width, FEC mode
+       and lane rate of every DATA flit, and a lane failure during a replay
+       (see `Cover points`_)
    * - ``zlib_dpi.c``
      - zlib ``crc32`` through DPI-C, the reference for every flit CRC
 
@@ -296,8 +301,10 @@ place of an expected beat once the link is lost, and after one such beat every
 later beat of that burst must have its strobes clear too. The memory keeps
 checking that an AW on AWVALID stays until it is taken.
 
-The specification says that stream and message data dropped at DOWN is
-counted but names no register for it, so no test reads such a count.
+The drop counters ``STRM_IN_DROPS``, ``STRM_OUT_DROPS``, ``STRM_TRUNC`` and
+``MSG_DROPS`` are not part of the common end check. ``csr_counters`` and
+``reset_first_cycle`` clear them and expect exact values, and the other tests
+do not read them.
 
 Reset
 -----
@@ -318,7 +325,8 @@ Dense and sequenced format sets
 -------------------------------
 
 ``tb_top`` has a ``FORMAT`` parameter that it passes to both adapters, and a
-second build with ``-GFORMAT=1`` runs the same tests with the dense set. The
+second build with ``-GFORMAT=1`` runs the same tests with the dense set (the
+gate runs only the tests of ``dv/tests/regress_seq.list`` on it). The
 firmware then writes the dense entries of the formatter notes over the default
 table, and the flit checker turns every expected slot into its dense form
 before comparing. The model keeps predicting default slot images, because the
@@ -327,10 +335,12 @@ sets. A dense short AR or AW slot (type 12 or 13) is sent only when address
 bits 63:32, qos and region are all zero, so random reads reach it rarely.
 
 A third build with ``-GFORMAT=2`` (``make test TEST=name FORMAT=seq``, folder
-``build/tb_seq``) runs the sequenced set. Its firmware writes the sequenced
-entries of the formatter notes, and the flit checker adds the check field to
-every expected AR and AW slot and gives messages their dense form. The tests
-in ``dv/tests/regress_seq.list`` run on this build only, seeds 1 and 2 of the
+``build/tb_seq``, or ``build/tb_seq_gate`` for a test of
+``dv/tests/regress_seq.list``) runs the sequenced set. Its firmware writes the
+sequenced entries of the formatter notes, and the flit checker adds the check
+field to every expected AR and AW slot and gives messages their dense form.
+The regression runs only the tests in ``dv/tests/regress_seq.list`` on this
+build, seeds 1 and 2 of the
 read, write, stream, message, bit error and lane-degrade tests and seed 1 of
 ``latency_all_kinds``. That test holds the default and dense sets to the
 latency targets and only prints the figures of the sequenced set, whose
@@ -560,80 +570,80 @@ specification does not say what they carry.
    * - ``degrade_16_to_8``
      - spares enabled, three lanes fail one at a time in each direction under
        traffic: two repairs onto the spares, then 8 lanes
-     - passes in the full regression
+     - passes
    * - ``degrade_8_to_4``
      - no spares, one failure (8 lanes) and then eight lanes at once (4 lanes)
        in each direction under traffic
-     - passes in the full regression
+     - passes
    * - ``repair_one_spare``
      - one spare enabled at random, one failure per direction, 16 lanes kept
-     - passes in the full regression
+     - passes
    * - ``repair_two_spares``
      - two failures per direction, one at a time, 16 lanes kept
-     - passes in the full regression
+     - passes
    * - ``fail_no_spare``
      - no spares, one failure per direction degrades it to 8 lanes
-     - passes in the full regression
+     - passes
    * - ``reversal``
      - both directions reversed, then each alone, then both at 8 lanes, with
        ``RX_REVERSED`` checked on both sides
-     - passes in the full regression
+     - passes
    * - ``reversal_repair``
      - both directions reversed, repairs in both, including transmit lane 0,
        which arrives next to the spares
-     - passes in the full regression
+     - passes
    * - ``skew_each_lane``
      - 3 cycles of skew on each of the 18 lanes in turn with the others at 0,
        and the reverse, at 16, 8 and 4 lanes
-     - passes in the full regression
+     - passes
    * - ``lane_fail_mid_replay``
      - ``MARKER_INTERVAL`` 8, ``MARKER_ERR_LIMIT`` 1, A->B at one ready in 8.
        A DATA flit and its first NAK are lost, and a lane fails while A
        replays the window. The last DATA flit before the recovery must be a
        replay short of the window end, and flits sent before must be sent
        again at 8 lanes after it (up to three attempts to place the failure)
-     - passes in the full regression
+     - passes
    * - ``recovery_full_queues``
      - host A stalls RREADY and memory A stalls ARREADY until side A's R and
        AR receive queues hold 64 and 16 records (counted from the wire), then
        a lane fails in each direction in turn
-     - passes in the full regression
+     - passes
    * - ``fec_change_active``
      - ``ura_link_up`` with FEC off at side A while ACTIVE with FEC on and
        reads in flight. Both sides must reach DOWN without the training
        timeout (``TRAIN_TIMEOUT`` 40,000), every read must complete, and the
        link then comes up with FEC off, latched, and carries traffic
-     - passes in the full regression
+     - passes
    * - ``tx_ready_throttle``
      - ready one cycle in 8, 4 and 2 and at random, with different patterns
        per direction, at 16, 8 and 4 lanes
-     - passes in the full regression
+     - passes
    * - ``bringup_ber``
      - 50 bring-ups with random errors at 1e-5 on every lane, each reaching
        ACTIVE at 16 lanes with every lane good and no return to DOWN
-     - passes in the full regression
+     - passes
    * - ``bringup_bit_errors``
      - the training and deskew word kinds and every distinct CONFIG word seen
        on one lane in a clean bring-up, and the first marker, each hit by one
        bit error in its own bring-up, which must reach ACTIVE at 16 lanes
        without DOWN
-     - passes in the full regression
+     - passes
    * - ``lane_corr_physical``
      - both directions reversed and a spare in use after a repair. Bit errors
        on transmit lane 16 and then on a random lane in use must move only
        ``LANE_CORR[17 - t]`` at the receiver, by exactly the damaged flits
-     - passes in the full regression
+     - passes
    * - ``peer_down_below_4``
      - no spares, A->B goes to 8 and then 4 lanes, then the last 4 fail with
        reads outstanding at both hosts. Both ``LINK_DOWN`` interrupts must
        rise within two marker periods of each other, and both hosts must see
        SLVERR
-     - passes in the full regression
+     - passes
    * - ``ber_marker_window``
      - 200,000 cycles of traffic at each width with random errors at 1e-5 on
        every lane, no recovery, every lane good, and some marker check
        failures counted
-     - passes in the full regression
+     - passes
    * - ``notice_payload_all_beats``
      - a 60,000-byte dense packet whose bytes put link-down notice words into
        flit words 1 to 12 (in rounds 2 and 3 a training word on one of
@@ -653,6 +663,22 @@ specification does not say what they carry.
        as a stimulus fault if A's ACK-less time is not over ``ACK_TIMEOUT``
        or its part outside training is not under it (512 ACK-less cycles,
        128 of them outside training, on seeds 1 and 2)
+     - passes
+   * - ``recovery_one_replay``
+     - ``MARKER_INTERVAL`` 8, ``ACK_TIMEOUT`` 100, 0.512 Gb/s, R data A->B.
+       B asks for a recovery with ``ura_link_up`` while A streams to it. A
+       must count exactly one replay and the A->B lanes must carry exactly
+       one, B may count at most one, and neither side may count an ACK
+       timeout. The test fails as a stimulus fault unless the recovery takes
+       more than twice ``ACK_TIMEOUT``
+     - passes
+   * - ``notice_lookalike_payload``
+     - dense packets both ways whose chunks put training words on lanes 1
+       to 3 and link-down notice words on lanes 4 to 12, with beat counts
+       stepping by one from flit to flit. Each side in turn asks for a
+       recovery while they flow, six rounds at 2.048, 1.024 and 0.512 Gb/s.
+       Every recovery must end ACTIVE with no DOWN, and both monitors must
+       have seen the forged training words on lanes 1 to 3
      - passes
 
 The peer bound in ``peer_down_below_4`` is two marker periods, the time in
@@ -674,7 +700,7 @@ Assertions
 Every unit has a checker module in ``dv/sva`` that ends with a ``bind``
 statement, so the checker is placed inside every instance of the unit it
 checks. The unit testbenches list their own checkers in their ``tb.f``, and
-the top-level file list ``dv/tb/tb.f`` lists all ten, so every top-level
+the top-level file list ``dv/tb/tb.f`` lists all eleven, so every top-level
 test runs with every checker in both adapters (for example
 ``tb_top.dut_a.u_rty.u_rty_checker.a_replay_port``).
 
@@ -714,6 +740,14 @@ to the simulator arguments.
        while a response channel is eligible at most the request weight in
        request grants and at most the request, stream and message weights
        together in other grants before a response grant
+   * - ``ura_vc_ram_queue_checker``
+     - ``ura_vc_ram_queue``
+     - no read and write of one SRAM address in one cycle, reads only of
+       written entries and writes only over read ones, the count equal to
+       the SRAM entries plus the holding slots, the SRAM used only behind
+       full holding slots, reads in flight equal to the holding slots still
+       empty and returning in order, and the head offered whenever the queue
+       holds a record
    * - ``ura_fmt_checker``
      - ``ura_fmt``
      - at most two records in flight and one slot per program, one-word
@@ -1145,7 +1179,7 @@ Test plan
        while the link is ACTIVE, while one side trains alone (TRAIN) or past
        the slot limit, and ``IRQ_STATUS`` write-one-to-clear with ``irq``
        following status and enable
-     - passes in the full regression
+     - passes
    * - ``csr_counters``
      - exact counts of corrected symbols per way and per physical lane,
        NAKs and replays from errors the channel injects, the stream and
@@ -1157,7 +1191,7 @@ Test plan
        symbols of way 0 with zero syndromes, also with one other way corrected)
        or with FEC off in ``CRC_ERR``
        alone
-     - passes in the full regression
+     - passes
    * - ``reset_first_cycle``
      - each adapter held in reset with a transfer offered on every port
        (every ready and valid low, ``irq`` low, PHY words zero), then an AXI
@@ -1183,7 +1217,10 @@ Test plan
        fails as a stimulus fault
      - passes
 
-The status column gives the result of the last run of ``dv/tests/regress.list``.
+The status column gives the result of the last run of each test. The gate
+(``make test``) runs every top-level test once, on its first listed seed, and
+``make regress`` runs every seed of ``dv/tests/regress.list``. The README says
+which of the two was run on this tree.
 With the parser finishing a flit in the same cycle as its last slot when NOP
 padding follows, a clean channel shows no payload FIFO drops or sequence gaps
 in ``read_many_ids`` and ``read_both_directions`` (``FIFO_DROPS`` and
@@ -1200,13 +1237,18 @@ seed, for example::
 The last line of the output is ``TEST <name> SEED <n> PASSED`` or ``TEST
 <name> SEED <n> FAILED: <reason>``, and a failure ends the simulation with
 ``$fatal``. The reason names the side, the flit, the byte, the expected value
-and the value seen. ``make test`` without ``TEST`` runs the list in
-``dv/tests/regress.list``, which holds a few seeds of every test. The latency
-and ``ber_1e5`` tests also print ``METRIC`` lines that the regression script
+and the value seen. ``make test`` without ``TEST`` is the gate. It runs every
+unit testbench and every test of ``dv/tests/regress.list`` once on the
+default build, and the tests of ``dv/tests/regress_seq.list`` once on the
+dense and sequenced gate builds. ``make regress`` runs every listed seed,
+``dv/tests/regress.list`` on the default and dense builds and
+``dv/tests/regress_seq.list`` on the sequenced build. The latency and
+``ber_1e5`` tests also print ``METRIC`` lines that the regression script
 collects. A test that fails and is not yet fixed stays in the list and gets a
-line in ``dv/tests/known_issues.list`` (the test name, the seed, ``dense``
-if only the dense build fails, and the reason), so the regression reports it
-as known without failing.
+line in ``dv/tests/known_issues.list`` (the test name, the seed or ``*``,
+optionally the build ``default``, ``dense`` or ``seq``, a quoted signature
+that its failure line must match, and the reason), so the regression reports
+it as known without failing.
 
 Formal proofs of retry and credits
 ----------------------------------
