@@ -79,7 +79,7 @@ and first layout work added rows 30 to 38.
      - The stream output closes an open packet with a truncated ``tlast``
        beat, and the stream input discards beats up to the ``tlast`` of a
        packet open at DOWN.
-     - stream unit testbench (link DOWN at every chunk position on both sides); ``down_all_ports`` (a known issue, see the README)
+     - stream unit testbench (link DOWN at every chunk position on both sides); ``down_all_ports``
    * - 9
      - The FEC mode could change in RECOVERY over a kept replay buffer, and
        stored flits would be replayed in the wrong layout.
