@@ -34,7 +34,7 @@ Ports
    * - ``apb_paddr``, ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
      - in
      - 12, 1, 1, 1, 32, 4, 3
-     - APB4 requester side of the register port; ``apb_pstrb`` and ``apb_pprot`` are ignored
+     - APB4 requester side of the register port. ``apb_pprot`` is ignored, and a write changes only the bytes whose ``apb_pstrb`` bit is set
    * - ``apb_pready``, ``apb_prdata``, ``apb_pslverr``
      - out
      - 1, 32, 1
@@ -82,7 +82,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level interrupt, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
+     - level interrupt, high while any ``IRQ_STATUS`` bit is set together with its ``IRQ_ENABLE`` bit
 
 The AXI4 and AXI4-Stream ports follow the AMBA rules: a transfer happens in a
 cycle where valid and ready are both high, and a source holds its payload
@@ -460,7 +460,9 @@ table for stream slots depends on the FEC mode, so firmware programs it for the
 mode it will bring the link up in.
 
 A NOP slot needs no entry. A slot whose entry is not valid, whose length is
-zero or whose length exceeds the payload is a protocol error.
+zero or whose length exceeds the payload is a protocol error. ``CHAN`` 7 names
+no channel. A valid entry with it is not refused, and the records of its slots
+are dropped without a protocol error, so firmware must not write it.
 
 Channels and credit
 -------------------
@@ -543,7 +545,7 @@ beat, then ``MARKER_INTERVAL`` flit beats (a multiple of four, 256 after reset),
 then a marker beat, and so on. A marker beat carries a marker word on every
 lane, spares included. The receiver looks for markers only at those beat
 positions, so payload bytes are never taken for a marker or a training word.
-Spare lanes not in use carry zero words between markers.
+Lanes not in use, spares included, carry zero words between markers.
 
 .. list-table::
    :header-rows: 1
@@ -556,7 +558,7 @@ Spare lanes not in use carry zero words between markers.
    * - marker
      - 0x4D
      - transmitter's physical lane number
-     - 0 (bits 15:8 may carry a marker count)
+     - bits 18:16 zero, bits 15:8 the marker count (0 at the first marker after CONFIG, one more at every marker)
      - XOR of all bytes of all words sent on that lane since the previous marker
 
 The training, deskew and CONFIG words and their exchange are described in the
@@ -580,7 +582,7 @@ Link states
      - training words with physical lane numbers on all 18 lanes, per-lane pattern lock, lane reversal found from the numbers
    * - DESKEW
      - 2
-     - marker alignment of up to 3 cycles of skew between lanes
+     - alignment on deskew words of up to 3 cycles of skew between lanes
    * - CONFIG
      - 3
      - both sides exchange good-lane masks, FEC mode, fresh-start flag, queue depths and E
@@ -695,8 +697,8 @@ Errors and reset
      - replay from the oldest unacknowledged flit, counted
    * - unknown slot type, invalid table entry, bad slot length, credit overflow, receive queue overflow
      - protocol error: ``IRQ_STATUS.PROTOCOL_ERROR``, link to DOWN
-   * - lane marker errors over ``MARKER_ERR_LIMIT`` in a window of 64 markers, lost lock
-     - lane marked failed, RECOVERY
+   * - lane marker errors over ``MARKER_ERR_LIMIT`` in a window of 64 markers, no marker at two marker beats in a row, lost lock
+     - lane marked failed, RECOVERY if the lane is in use or lost lock
    * - parser table write while the link is not DOWN
      - PSLVERR, no write
 
@@ -773,6 +775,13 @@ Registers are 32 bits wide on the APB port. Reads of reserved bits return zero,
 and writes to them are ignored. Every access completes with zero wait states,
 and PSLVERR is given only in the cases below.
 
+A write changes only the bytes whose ``apb_pstrb`` bit is set and keeps the
+others, so ``UP``, ``DOWN`` and the ``IRQ_STATUS`` bits act only in strobed
+bytes. A counter is cleared by any write to it, whatever the strobes. For
+example, a ``LINK_CTRL`` write with ``apb_pstrb`` 0x1 takes ``UP``, ``DOWN``,
+``WIDTH_CAP`` and ``SPARE_MASK`` from byte 0 and keeps ``FEC``, which sits in
+byte 1.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 12 38
@@ -830,7 +839,7 @@ and PSLVERR is given only in the cases below.
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
-     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the link left ACTIVE or RECOVERY for DOWN, or a recovery restarted as a fresh start), [2] ``LINK_UP`` (the link reached ACTIVE), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
+     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the state went to DOWN from ACTIVE or from RECOVERY. A DOWN from DESKEW or CONFIG, also in a recovery, and a recovery restarted as a fresh start leave it clear), [2] ``LINK_UP`` (the link reached ACTIVE), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
    * - 0x018
      - ``IRQ_ENABLE``
      - RW

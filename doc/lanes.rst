@@ -202,7 +202,7 @@ In DOWN every transmit lane sends zero, apart from the link-down notice.
      - ``3'b000``
      - beat count
      - CRC-8
-     - DOWN, all 18 lanes for 16 beats after a DOWN reached while training
+     - DOWN, all 18 lanes for ``marker_interval`` + 16 beats after a DOWN reached while training
    * - flit
      - flit data
      - flit data
@@ -263,6 +263,7 @@ The orientation with more locked lanes wins, and failed lanes are left out.
 The receiver is locked once that set of lanes has stayed the same for 63 cycles and gives at least 4 usable lanes.
 The wait lets lanes that trail by the lane skew, and the spares, join the set.
 A set of fewer than 4 usable lanes must stay the same for ``marker_interval`` + 64 beats, counted on the valid words of its lanes, before the receiver gives up and goes DOWN.
+With no lane locked at all the receiver keeps waiting, as for a peer that has not been brought up yet, and only the training timeout takes it DOWN.
 This is because a peer that is still ACTIVE sends flits for up to one marker period after our training words reach it, and payload made of training words can lock a lane in that time.
 The margin covers both transmit drains, the four lock words, the channel and the pipeline, so by the end of the wait the peer's own training words have locked the other lanes and changed the set.
 For example, at the reset interval of 256 and full rate, a receiver left with 3 lanes goes DOWN about 320 cycles after the third lane locked.
@@ -368,7 +369,6 @@ The following is not built yet.
 * Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
 * Payload from a peer that is still ACTIVE can lock 4 or more lanes of a recovering receiver with training words, and with the locked bit set in them it can also show the peer as locked. The receiver would then go on to DESKEW with those lanes alone, and the direction could come back narrower than its good lanes allow. This follows from the lock rules and has not been run.
-* The unit has not been through synthesis timing. The rank sums of ``ura_lan_map`` are the deepest new logic, and they are only loaded while a side trains.
 
 Verification
 ------------
@@ -400,4 +400,4 @@ The testbench checks the following.
 Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, every flit but an idle NULL kept after it is taken, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
 The testbench was last run on seeds 1 and 2, both passing.
 At the top level, ``notice_lookalike_payload`` streams packets whose chunks put training words on lanes 1 to 3 and notice words on lanes 4 to 12 of a 16-lane link with FEC on, in both directions, while each side in turn asks for a recovery, at 2.048, 1.024 and 0.512 Gb/s, and checks that the link recovers every time without going DOWN.
-At the top level the unit carries every regression test at 16 lanes, but no top-level test fails a lane or changes the width yet.
+At the top level the lane tests of the verification notes fail, repair, degrade and reverse lanes under traffic.
