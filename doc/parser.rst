@@ -204,15 +204,11 @@ None of this adds a cycle, so the latency above is unchanged.
 
 The unit is synthesized on its own with ``make -C syn synth TOP=ura_prs`` (see the synthesis notes).
 Before the slot position moved into flops the unit missed 64 MHz at the slow corner by 7.6 ns as synthesized and met it with 2.1 ns after repair buffering, and every worst path started at the start flag, whose select fanned out to 772 loads through the window and type multiplexers.
-With the position copies, the FEC mode copies and the local framing table, ``make -C syn synth TOP=ura_prs`` on the working tree gives 126,259 cells, 5,147 flops and 1,590,000 um2.
-After repair buffering the unit meets 64 MHz at the slow corner with 4.26 ns of slack, and the worst path runs from ``csr_prs_table`` (30% input delay) through a field descriptor and its extractor into ``prs_vc_rec_r6``.
-The worst framing-loop path, from a one-hot position copy back to the position registers, has 5.0 ns.
-As synthesized the unit still misses by 11.0 ns, so it does not yet meet timing without repair buffering.
-Every one of the ten worst paths starts at the credit flag of FIFO entry 1 (the next payload), which drives 929 loads (14.2 ns from clock to output). Synthesis folds the qualified strip select into the join multiplexers, so no single gate is left to buffer.
-The FIFO count flop (201 loads) comes next.
-Those figures are from the FIFO before it registered its presence flags and strip selects.
-The FIFO now forms them for the following cycle, as it does the head credit flag, and keeps 29 strip copies (see Payload FIFO), so neither the credit flag of entry 1 nor the count drives the join multiplexers.
-That structure has not been timed yet, because its first synthesis (the whole design at ``66d2c51``) had not finished when these notes were written.
+With the position copies, the FEC mode copies, the local framing table and the registered FIFO presence flags and strip selects, ``make -C syn synth TOP=ura_prs`` at ``5a4dd49`` gives 116,014 cells, 5,178 registers and 1,610,000 um2.
+The unit meets 64 MHz at the slow corner as synthesized, with 4.244 ns of slack, and with 4.735 ns after repair buffering.
+The worst path runs from ``csr_prs_table`` (30% input delay) through a field descriptor and its extractor into ``prs_vc_rec_r6``, 22 logic levels deep.
+The framing loop, from a one-hot position copy back to the position registers, has 5.27 ns after buffering.
+Before the FIFO registered its presence flags and strip selects, the unit missed 64 MHz by 11.0 ns as synthesized, and every one of the ten worst paths started at the credit flag of FIFO entry 1, which drove 929 loads.
 
 Verification
 ------------

@@ -101,8 +101,9 @@ stand still sends no blocks in DATA flits.
 Replay buffer
 -------------
 
-The replay buffer is ``ura_ram_1p``, one SRAM macro port behind a wrapper. All
-of its inputs (enable, write enable, address and write data) come from a
+The replay buffer is ``ura_ram_1p``, a single-port RAM of 64 stored flits (480
+bits each) behind a wrapper, built from eight ``RM_IHPSG13_1P_64x64_c2_bm_bist``
+macros side by side in the macro build. All of its inputs (enable, write enable, address and write data) come from a
 request register in the unit, so no input port of the unit reaches a macro
 pin. An access therefore reaches the RAM one cycle after it is decided, and its
 read data comes one cycle after that.
