@@ -882,4 +882,4 @@ while a block is due.
        ``read_many_ids``, ``read_burst_lengths``, ``read_burst_types``,
        ``read_random_backpressure``, ``latency``, ``lane_rates``,
        ``fec_off_reads`` and ``reset_mid_traffic``, seed 1
-     - pass (the top level carries no stream traffic yet)
+     - pass (these tests carry no stream traffic, which ``stream_random`` and the goodput tests add)

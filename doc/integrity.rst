@@ -78,13 +78,14 @@ without ``itg_rty_valid_r4``.
    * - ``crc_err``
      - the CRC failed and no way was uncorrectable, so each dropped flit is
        counted once
-   * - ``lane_corrected[l]``
-     - a corrected byte ``i`` has ``(i div 4) mod 16 = l``. Bits 16 and 17 stay
-       zero.
+   * - ``word_corrected[w]``
+     - flit word ``w`` (bytes ``4w`` to ``4w+3``, ``w`` from 0 to 15) had at
+       least one byte corrected
 
-The lane number is the logical lane at 16 lanes. Mapping it to a physical lane
-through the current width, reversal and repair is a later step, so the counts
-are only per physical lane at full width with no repair.
+The unit knows nothing of lanes. The register file maps flit word ``w`` to the
+physical receive lane that carried it through ``lan_csr_status.rx_word_lane``,
+which follows the width, repair and reversal in use, and counts it in
+``LANE_CORR``.
 
 Error location in a composite field
 -----------------------------------

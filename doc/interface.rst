@@ -591,7 +591,7 @@ Link states
      - flits and markers
    * - RECOVERY
      - 5
-     - after a lane failure; the link retrains through DESKEW and CONFIG with new lane maps and each transmitter replays from the E its peer sent in CONFIG
+     - after a lane failure, training words from the peer at a marker beat, or ``ura_link_up`` with the latched FEC mode while ACTIVE (which applies a new ``WIDTH_CAP`` or ``SPARE_MASK``). The link retrains through DESKEW and CONFIG with new lane maps, and each transmitter replays from the E its peer sent in CONFIG
 
 ``ura_link_up`` moves a DOWN side to TRAIN. A side leaving DOWN sets the
 fresh-start flag in its CONFIG. A side in RECOVERY that sees the peer's
