@@ -44,8 +44,9 @@ Testbench structure
        start delays. It picks a random ID among the bursts ready to go, so
        bursts of different IDs come back out of issue order. Writes get random
        AWREADY and WREADY stalls, and B responses come back after a random
-       delay in any order across IDs. Pages with address bits 47:46 both set
-       answer DECERR, so a response is seen to travel back unchanged. It
+       delay in any order across IDs. Writes to pages with address bits 47:46
+       both set get DECERR, so a write response is seen to travel back
+       unchanged, and every read beat is OKAY. It
        takes W beats only for an accepted AW and fails a WVALID with no AW
        accepted or on AWVALID
    * - ``ura_tb_stream_src``
@@ -556,9 +557,10 @@ lane events on both sides, ``IRQ_STATUS.RECOVERY`` must be set and
 ``IRQ_STATUS.LINK_DOWN`` clear. The test then clears ``RECOVERIES``, since the
 common end check wants it zero.
 
-Spare lanes that are not in use must carry zero words in flit beats. Lanes 0
-to 15 that are not in use at 8 or 4 lanes are not checked, since the
-specification does not say what they carry.
+Spare lanes that are not in use must carry zero words in flit beats. The
+specification asks the same of lanes 0 to 15 that are not in use at 8 or 4
+lanes, but the monitor does not check them. ``ura_lan_checker`` asserts that
+every lane out of use carries a zero word after each flit load.
 
 .. list-table::
    :header-rows: 1
