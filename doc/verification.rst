@@ -507,7 +507,7 @@ The clocked processes of the testbench (dispatch, flit model, link) draw from
 their own generators seeded from ``SEED``, so the stimulus does not depend on
 the order in which a build runs them at a clock edge. With one shared
 generator the instrumented build drew a different test from the plain one for
-the same seed. Seeds 1 to 3 now print the same results in both builds. A formatter with ``seq_busy`` cut to
+the same seed. Seeds 1 to 3 print the same results in both builds. A formatter with ``seq_busy`` cut to
 ``redirect_q && exec_continues`` (mutant M18) fails seed 1 in the sequenced
 set, where the checker sees a second slot opened by one record. A formatter
 whose dense short AR program was moved one address down behind an empty word
@@ -683,11 +683,13 @@ every lane out of use carries a zero word after each flit load.
        have seen the forged training words on lanes 1 to 3
      - passes
 
-The peer bound in ``peer_down_below_4`` is two marker periods, the time in
-which a peer must recognize training words in a recovery, because
-``doc/interface.rst`` gives no bound for DOWN.
+The peer bound in ``peer_down_below_4`` is two marker periods plus 64 cycles
+between the two ``LINK_DOWN`` interrupts. It is looser than the bound the
+interface specification gives for a training peer (``MARKER_INTERVAL`` + 3
+beats plus 4 cycles after the first notice word of its third lane), which the
+lanes unit testbench checks.
 
-The rules these tests check are now written in ``doc/interface.rst``. No
+The interface specification gives the rules these tests check. No
 flit payload may take a link DOWN. The ACK timer is held outside ACTIVE, so a
 recovery causes exactly one replay, from the E the peer sends in CONFIG. A
 flit that the decoder flags counts in ``FEC_UNCORR`` only, and ``CRC_ERR``
