@@ -670,7 +670,10 @@ outstanding beyond the peer's E, and none on a side that has not.
 The following cases are settled as well:
 
 * ``ACK_TIMEOUT`` or ``NAK_TIMEOUT`` set to 0 turns that timer off, and
-  ``TRAIN_TIMEOUT`` set to 0 turns off the training timeout.
+  ``TRAIN_TIMEOUT`` set to 0 turns off the training timeout. A receiver that
+  locks no lane at all never gives up on its own, so with the timeout off a
+  side whose receive lanes are all dead stays in TRAIN or RECOVERY, holding
+  the AXI requests it has accepted, until firmware requests link-down.
 * A NAK whose E equals N ends a running replay and replays nothing.
 * The ACK timer does not expire in a cycle where O moves.
 * A pending NAK is withdrawn when flit E is accepted before the NAK is sent.
