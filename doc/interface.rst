@@ -610,7 +610,8 @@ the training words) on all 18 lanes for ``MARKER_INTERVAL`` + 16 beats. A
 receive lane has seen the notice after ``MARKER_INTERVAL`` + 4 notice words in
 a row, each with the lane's own number (k or 17-k on receive lane k), a good
 CRC-8 and a beat count one above the word before it. A peer in TRAIN, DESKEW,
-CONFIG or RECOVERY whose lanes have seen it on 3 or more lanes goes to DOWN
+CONFIG or RECOVERY whose lanes have seen it on 3 or more lanes (in TRAIN and
+RECOVERY only once one of its lanes has locked on training words) goes to DOWN
 within ``MARKER_INTERVAL`` + 3 beats plus 4 cycles after the first notice word
 of the third such lane is on its ``phy_rx_data``, so the DOWN actions run on
 both sides. A peer still ACTIVE goes to DOWN at its next marker beat. A
