@@ -863,7 +863,7 @@ byte 1.
    * - 0x028
      - ``MARKER_INTERVAL``
      - RW
-     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256
+     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256. A value of 0 (any write below 4) is not refused and leaves no flit beats, so an ACTIVE link then carries markers only and no flit
    * - 0x02C
      - ``CREDIT_INTERVAL``
      - RW
