@@ -843,7 +843,7 @@ byte 1.
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
-     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the state went to DOWN from ACTIVE or from RECOVERY. A DOWN from DESKEW or CONFIG, also in a recovery, and a recovery restarted as a fresh start leave it clear), [2] ``LINK_UP`` (the link reached ACTIVE), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
+     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the state went to DOWN from ACTIVE or from RECOVERY. A DOWN from DESKEW or CONFIG, also in a recovery, and a recovery restarted as a fresh start leave it clear), [2] ``LINK_UP`` (the link reached ACTIVE, also at the end of every recovery), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
