@@ -1411,26 +1411,27 @@ credit count that wraps and drops a held channel's credit.
 Coverage
 --------
 
-Code coverage and the cover points of the test plan are collected in the same
-runs as the tests, so the regression runs once for both. The default
-top-level build and every unit testbench are built with Verilator's
-``--coverage-line`` and ``--coverage-user``. Line coverage counts statement
-blocks, and it also counts both arms of every ``if`` and every ``case`` item,
-which we report as branches. Every run writes its own data file into
-``build/coverage/data`` (named after the test and seed, or ``unit_<unit>`` and
-the seed). A whole ``make test`` clears the folder first, and a single
-``make test TEST=...`` or ``make unit UNIT=...`` adds or replaces its own
-file. The dense build is not instrumented, because it runs the same tests on
-the same RTL with other ROM contents and table entries.
+Code coverage and the cover points of the test plan are collected by
+``make coverage`` in builds of their own. The default top-level testbench
+(``build/cov/tb``) and every unit testbench (``build/cov/unit``) are built with
+Verilator's ``--coverage-line`` and ``--coverage-user``, and the target runs
+every unit testbench on seed 1 and every test of ``dv/tests/regress.list``
+once, on its first listed seed. Line coverage counts statement blocks, and it
+also counts both arms of every ``if`` and every ``case`` item, which we report
+as branches. Every run writes its own data file into ``build/coverage/data``
+(named after the test and seed, or ``unit_<unit>`` and the seed), and the
+folder is cleared before the runs. The plain builds of ``make test`` write no
+coverage data. The dense and sequenced builds are not instrumented, because
+they run the same tests on the same RTL with other ROM contents and table
+entries.
 
-``make coverage`` merges the files with ``verilator_coverage --write``,
+``make coverage`` then merges the files with ``verilator_coverage --write``,
 writes annotated sources to ``build/coverage/annotate`` and the report to
 ``build/coverage/report.txt``, and lists every code point never hit in
-``build/coverage/missed.txt``. When the data folder is empty it runs
-``make test`` first. Only files under ``rtl/`` count. A point in a module that
-is instantiated more than once, or that runs in a unit testbench and at the
-top level, counts as hit when any instance hits it. Files directly in
-``rtl/`` are reported as ``top``.
+``build/coverage/missed.txt``. Only files under ``rtl/`` count. A point in a
+module that is instantiated more than once, or that runs in a unit testbench
+and at the top level, counts as hit when any instance hits it. Files directly
+in ``rtl/`` are reported as ``top``.
 
 The target is 90% of the line points and 90% of the branch points, per unit
 folder and in total. ``make coverage`` fails when a figure is under target,
@@ -1469,9 +1470,10 @@ testbench before ``ura_tb_cover`` was added, so its cost is in the figures.
      - 4.26 s
      - 1.59
 
-The longer tests take about 1.6 times as long instrumented. The regression
-time in CI grows by that factor on the default top-level half and the unit
-testbenches, less the time of a second regression run that is saved.
+The longer tests take about 1.6 times as long instrumented. The coverage step
+of CI runs the unit testbenches and the default top-level tests a second time
+on the instrumented builds, so it costs about 1.6 times that part of
+``make test``.
 
 Exclusions
 ~~~~~~~~~~
