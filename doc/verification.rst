@@ -527,10 +527,9 @@ complete with OKAY and the right data, every AR must reach the far memory
 once and in order, and every replayed flit must repeat its first payload.
 
 The monitor and the channel need the transmitter's lane map to rebuild flits.
-The specification does not give it in ``doc/interface.rst``, so the tests use
-the reading of "repaired onto enabled spares by shifting" and "degrades to 8
-or then 4 good lanes, chosen in order" below, and a flit check failure right
-after a recovery can mean that the design reads these rules another way.
+The interface specification gives it only for 16 lanes with no repair, so the
+tests use the map of the lanes unit notes (Repair and degrade), which reads as
+follows.
 
 * The usable lanes are the good transmit lanes 0 to 15 and the enabled spares
   (lane 16 for ``SPARE_MASK`` bit 0, lane 17 for bit 1), in ascending order.
