@@ -540,6 +540,16 @@ logical lane ``l`` is physical lane ``l``. A beat is a cycle where
 ``phy_tx_ready`` is high; the receiver counts a beat when every lane in use has
 delivered its word.
 
+Each direction's map is set by its receiver, which sends the transmit lanes
+it can use in CONFIG. The usable lanes are the good transmit lanes 0 to 15 and
+the spares that ``SPARE_MASK`` enables (bit 0 for lane 16, bit 1 for lane 17).
+The width is 16 with 16 or more usable lanes, 8 with 8 or more and 4 with 4 or
+more, capped by ``WIDTH_CAP``, and logical lane ``l`` is the ``l``-th usable
+lane in ascending order. For example, with both spares enabled and transmit
+lane 5 failed, logical lanes 5 to 15 move to lanes 6 to 16. A reversed channel
+delivers transmit lane ``t`` on receive lane ``17 - t``, and the receiver
+undoes it.
+
 After the CONFIG exchange, the transmitter of each direction sends a marker
 beat, then ``MARKER_INTERVAL`` flit beats (a multiple of four, 256 after reset),
 then a marker beat, and so on. A marker beat carries a marker word on every
