@@ -34,7 +34,7 @@ Ports
    * - ``apb_paddr``, ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
      - in
      - 12, 1, 1, 1, 32, 4, 3
-     - APB4 requester side of the register port; ``apb_pstrb`` and ``apb_pprot`` are ignored
+     - APB4 requester side of the register port. ``apb_pprot`` is ignored, and a write changes only the bytes whose ``apb_pstrb`` bit is set
    * - ``apb_pready``, ``apb_prdata``, ``apb_pslverr``
      - out
      - 1, 32, 1
@@ -82,7 +82,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level interrupt, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
+     - level interrupt, high while any ``IRQ_STATUS`` bit is set together with its ``IRQ_ENABLE`` bit
 
 The AXI4 and AXI4-Stream ports follow the AMBA rules: a transfer happens in a
 cycle where valid and ready are both high, and a source holds its payload
@@ -460,7 +460,9 @@ table for stream slots depends on the FEC mode, so firmware programs it for the
 mode it will bring the link up in.
 
 A NOP slot needs no entry. A slot whose entry is not valid, whose length is
-zero or whose length exceeds the payload is a protocol error.
+zero or whose length exceeds the payload is a protocol error. ``CHAN`` 7 names
+no channel. A valid entry with it is not refused, and the records of its slots
+are dropped without a protocol error, so firmware must not write it.
 
 Channels and credit
 -------------------
@@ -538,12 +540,22 @@ logical lane ``l`` is physical lane ``l``. A beat is a cycle where
 ``phy_tx_ready`` is high; the receiver counts a beat when every lane in use has
 delivered its word.
 
+Each direction's map is set by its receiver, which sends the transmit lanes
+it can use in CONFIG. The usable lanes are the good transmit lanes 0 to 15 and
+the spares that ``SPARE_MASK`` enables (bit 0 for lane 16, bit 1 for lane 17).
+The width is 16 with 16 or more usable lanes, 8 with 8 or more and 4 with 4 or
+more, capped by ``WIDTH_CAP``, and logical lane ``l`` is the ``l``-th usable
+lane in ascending order. For example, with both spares enabled and transmit
+lane 5 failed, logical lanes 5 to 15 move to lanes 6 to 16. A reversed channel
+delivers transmit lane ``t`` on receive lane ``17 - t``, and the receiver
+undoes it.
+
 After the CONFIG exchange, the transmitter of each direction sends a marker
 beat, then ``MARKER_INTERVAL`` flit beats (a multiple of four, 256 after reset),
 then a marker beat, and so on. A marker beat carries a marker word on every
 lane, spares included. The receiver looks for markers only at those beat
 positions, so payload bytes are never taken for a marker or a training word.
-Spare lanes not in use carry zero words between markers.
+Lanes not in use, spares included, carry zero words between markers.
 
 .. list-table::
    :header-rows: 1
@@ -556,7 +568,7 @@ Spare lanes not in use carry zero words between markers.
    * - marker
      - 0x4D
      - transmitter's physical lane number
-     - 0 (bits 15:8 may carry a marker count)
+     - bits 18:16 zero, bits 15:8 the marker count (0 at the first marker after CONFIG, one more at every marker)
      - XOR of all bytes of all words sent on that lane since the previous marker
 
 The training, deskew and CONFIG words and their exchange are described in the
@@ -580,7 +592,7 @@ Link states
      - training words with physical lane numbers on all 18 lanes, per-lane pattern lock, lane reversal found from the numbers
    * - DESKEW
      - 2
-     - marker alignment of up to 3 cycles of skew between lanes
+     - alignment on deskew words of up to 3 cycles of skew between lanes
    * - CONFIG
      - 3
      - both sides exchange good-lane masks, FEC mode, fresh-start flag, queue depths and E
@@ -589,7 +601,7 @@ Link states
      - flits and markers
    * - RECOVERY
      - 5
-     - after a lane failure; the link retrains through DESKEW and CONFIG with new lane maps and each transmitter replays from the E its peer sent in CONFIG
+     - after a lane failure, training words from the peer at a marker beat, or ``ura_link_up`` with the latched FEC mode while ACTIVE (which applies a new ``WIDTH_CAP`` or ``SPARE_MASK``). The link retrains through DESKEW and CONFIG with new lane maps, and each transmitter replays from the E its peer sent in CONFIG
 
 ``ura_link_up`` moves a DOWN side to TRAIN. A side leaving DOWN sets the
 fresh-start flag in its CONFIG. A side in RECOVERY that sees the peer's
@@ -600,6 +612,14 @@ another FEC mode sends both sides to DOWN, and ``ura_link_up`` with a new FEC
 mode while the link is up takes it DOWN first. A side that does not reach
 ACTIVE within ``TRAIN_TIMEOUT`` cycles goes to DOWN.
 
+A receiver in TRAIN or RECOVERY is left with fewer than 4 good lanes once a
+nonempty set of fewer than 4 usable locked lanes has stayed the same for
+``MARKER_INTERVAL`` + 64 beats, counted on the valid words of those lanes. The
+wait outlasts the flits that a peer still ACTIVE may send, whose payload can
+lock a few lanes. For example, at the reset interval and a beat every cycle, a
+receiver left with 3 lanes goes DOWN about 320 cycles after the third lane
+locked.
+
 A side that goes DOWN from TRAIN, DESKEW, CONFIG or RECOVERY because its
 receiver is left with fewer than 4 good lanes, because of a FEC mode mismatch
 or because of the training timeout sends link-down notice words (tag 0x2B, its
@@ -608,7 +628,8 @@ the training words) on all 18 lanes for ``MARKER_INTERVAL`` + 16 beats. A
 receive lane has seen the notice after ``MARKER_INTERVAL`` + 4 notice words in
 a row, each with the lane's own number (k or 17-k on receive lane k), a good
 CRC-8 and a beat count one above the word before it. A peer in TRAIN, DESKEW,
-CONFIG or RECOVERY whose lanes have seen it on 3 or more lanes goes to DOWN
+CONFIG or RECOVERY whose lanes have seen it on 3 or more lanes (in TRAIN and
+RECOVERY only once one of its lanes has locked on training words) goes to DOWN
 within ``MARKER_INTERVAL`` + 3 beats plus 4 cycles after the first notice word
 of the third such lane is on its ``phy_rx_data``, so the DOWN actions run on
 both sides. A peer still ACTIVE goes to DOWN at its next marker beat. A
@@ -668,7 +689,10 @@ outstanding beyond the peer's E, and none on a side that has not.
 The following cases are settled as well:
 
 * ``ACK_TIMEOUT`` or ``NAK_TIMEOUT`` set to 0 turns that timer off, and
-  ``TRAIN_TIMEOUT`` set to 0 turns off the training timeout.
+  ``TRAIN_TIMEOUT`` set to 0 turns off the training timeout. A receiver that
+  locks no lane at all never gives up on its own, so with the timeout off a
+  side whose receive lanes are all dead stays in TRAIN or RECOVERY, holding
+  the AXI requests it has accepted, until firmware requests link-down.
 * A NAK whose E equals N ends a running replay and replays nothing.
 * The ACK timer does not expire in a cycle where O moves.
 * A pending NAK is withdrawn when flit E is accepted before the NAK is sent.
@@ -695,8 +719,8 @@ Errors and reset
      - replay from the oldest unacknowledged flit, counted
    * - unknown slot type, invalid table entry, bad slot length, credit overflow, receive queue overflow
      - protocol error: ``IRQ_STATUS.PROTOCOL_ERROR``, link to DOWN
-   * - lane marker errors over ``MARKER_ERR_LIMIT`` in a window of 64 markers, lost lock
-     - lane marked failed, RECOVERY
+   * - lane marker errors over ``MARKER_ERR_LIMIT`` in a window of 64 markers, no marker at two marker beats in a row, lost lock
+     - lane marked failed, RECOVERY if the lane is in use or lost lock
    * - parser table write while the link is not DOWN
      - PSLVERR, no write
 
@@ -773,6 +797,13 @@ Registers are 32 bits wide on the APB port. Reads of reserved bits return zero,
 and writes to them are ignored. Every access completes with zero wait states,
 and PSLVERR is given only in the cases below.
 
+A write changes only the bytes whose ``apb_pstrb`` bit is set and keeps the
+others, so ``UP``, ``DOWN`` and the ``IRQ_STATUS`` bits act only in strobed
+bytes. A counter is cleared by any write to it, whatever the strobes. For
+example, a ``LINK_CTRL`` write with ``apb_pstrb`` 0x1 takes ``UP``, ``DOWN``,
+``WIDTH_CAP`` and ``SPARE_MASK`` from byte 0 and keeps ``FEC``, which sits in
+byte 1.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 12 38
@@ -830,7 +861,7 @@ and PSLVERR is given only in the cases below.
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
-     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the link left ACTIVE or RECOVERY for DOWN, or a recovery restarted as a fresh start), [2] ``LINK_UP`` (the link reached ACTIVE), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
+     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the state went to DOWN from ACTIVE or from RECOVERY. A DOWN from DESKEW or CONFIG, also in a recovery, and a recovery restarted as a fresh start leave it clear), [2] ``LINK_UP`` (the link reached ACTIVE, also at the end of every recovery), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
@@ -850,7 +881,7 @@ and PSLVERR is given only in the cases below.
    * - 0x028
      - ``MARKER_INTERVAL``
      - RW
-     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256
+     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256. A value of 0 (any write below 4) is not refused and leaves no flit beats, so an ACTIVE link then carries markers only and no flit
    * - 0x02C
      - ``CREDIT_INTERVAL``
      - RW

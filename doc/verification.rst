@@ -44,8 +44,9 @@ Testbench structure
        start delays. It picks a random ID among the bursts ready to go, so
        bursts of different IDs come back out of issue order. Writes get random
        AWREADY and WREADY stalls, and B responses come back after a random
-       delay in any order across IDs. Pages with address bits 47:46 both set
-       answer DECERR, so a response is seen to travel back unchanged. It
+       delay in any order across IDs. Writes to pages with address bits 47:46
+       both set get DECERR, so a write response is seen to travel back
+       unchanged, and every read beat is OKAY. It
        takes W beats only for an accepted AW and fails a WVALID with no AW
        accepted or on AWVALID
    * - ``ura_tb_stream_src``
@@ -82,6 +83,11 @@ Testbench structure
        encoding from the default layouts, the reference model and the flit
        checker, the lane map of one beat that the channel and the monitor
        share, and the latency probe of the AXI host and memory ports
+   * - ``ura_tb_cover``
+     - one per side, bound into ``tb_top``. Samples the cover points seen
+       from the testbench: flit types sent and received, width, FEC mode
+       and lane rate of every DATA flit, and a lane failure during a replay
+       (see `Cover points`_)
    * - ``zlib_dpi.c``
      - zlib ``crc32`` through DPI-C, the reference for every flit CRC
 
@@ -296,8 +302,10 @@ place of an expected beat once the link is lost, and after one such beat every
 later beat of that burst must have its strobes clear too. The memory keeps
 checking that an AW on AWVALID stays until it is taken.
 
-The specification says that stream and message data dropped at DOWN is
-counted but names no register for it, so no test reads such a count.
+The drop counters ``STRM_IN_DROPS``, ``STRM_OUT_DROPS``, ``STRM_TRUNC`` and
+``MSG_DROPS`` are not part of the common end check. ``csr_counters`` and
+``reset_first_cycle`` clear them and expect exact values, and the other tests
+do not read them.
 
 Reset
 -----
@@ -318,7 +326,8 @@ Dense and sequenced format sets
 -------------------------------
 
 ``tb_top`` has a ``FORMAT`` parameter that it passes to both adapters, and a
-second build with ``-GFORMAT=1`` runs the same tests with the dense set. The
+second build with ``-GFORMAT=1`` runs the same tests with the dense set (the
+gate runs only the tests of ``dv/tests/regress_seq.list`` on it). The
 firmware then writes the dense entries of the formatter notes over the default
 table, and the flit checker turns every expected slot into its dense form
 before comparing. The model keeps predicting default slot images, because the
@@ -327,10 +336,12 @@ sets. A dense short AR or AW slot (type 12 or 13) is sent only when address
 bits 63:32, qos and region are all zero, so random reads reach it rarely.
 
 A third build with ``-GFORMAT=2`` (``make test TEST=name FORMAT=seq``, folder
-``build/tb_seq``) runs the sequenced set. Its firmware writes the sequenced
-entries of the formatter notes, and the flit checker adds the check field to
-every expected AR and AW slot and gives messages their dense form. The tests
-in ``dv/tests/regress_seq.list`` run on this build only, seeds 1 and 2 of the
+``build/tb_seq``, or ``build/tb_seq_gate`` for a test of
+``dv/tests/regress_seq.list``) runs the sequenced set. Its firmware writes the
+sequenced entries of the formatter notes, and the flit checker adds the check
+field to every expected AR and AW slot and gives messages their dense form.
+The regression runs only the tests in ``dv/tests/regress_seq.list`` on this
+build, seeds 1 and 2 of the
 read, write, stream, message, bit error and lane-degrade tests and seed 1 of
 ``latency_all_kinds``. That test holds the default and dense sets to the
 latency targets and only prints the figures of the sequenced set, whose
@@ -496,7 +507,7 @@ The clocked processes of the testbench (dispatch, flit model, link) draw from
 their own generators seeded from ``SEED``, so the stimulus does not depend on
 the order in which a build runs them at a clock edge. With one shared
 generator the instrumented build drew a different test from the plain one for
-the same seed. Seeds 1 to 3 now print the same results in both builds. A formatter with ``seq_busy`` cut to
+the same seed. Seeds 1 to 3 print the same results in both builds. A formatter with ``seq_busy`` cut to
 ``redirect_q && exec_continues`` (mutant M18) fails seed 1 in the sequenced
 set, where the checker sees a second slot opened by one record. A formatter
 whose dense short AR program was moved one address down behind an empty word
@@ -516,10 +527,9 @@ complete with OKAY and the right data, every AR must reach the far memory
 once and in order, and every replayed flit must repeat its first payload.
 
 The monitor and the channel need the transmitter's lane map to rebuild flits.
-The specification does not give it in ``doc/interface.rst``, so the tests use
-the reading of "repaired onto enabled spares by shifting" and "degrades to 8
-or then 4 good lanes, chosen in order" below, and a flit check failure right
-after a recovery can mean that the design reads these rules another way.
+The interface specification gives it only for 16 lanes with no repair, so the
+tests use the map of the lanes unit notes (Repair and degrade), which reads as
+follows.
 
 * The usable lanes are the good transmit lanes 0 to 15 and the enabled spares
   (lane 16 for ``SPARE_MASK`` bit 0, lane 17 for bit 1), in ascending order.
@@ -546,9 +556,10 @@ lane events on both sides, ``IRQ_STATUS.RECOVERY`` must be set and
 ``IRQ_STATUS.LINK_DOWN`` clear. The test then clears ``RECOVERIES``, since the
 common end check wants it zero.
 
-Spare lanes that are not in use must carry zero words in flit beats. Lanes 0
-to 15 that are not in use at 8 or 4 lanes are not checked, since the
-specification does not say what they carry.
+Spare lanes that are not in use must carry zero words in flit beats. The
+specification asks the same of lanes 0 to 15 that are not in use at 8 or 4
+lanes, but the monitor does not check them. ``ura_lan_checker`` asserts that
+every lane out of use carries a zero word after each flit load.
 
 .. list-table::
    :header-rows: 1
@@ -560,80 +571,80 @@ specification does not say what they carry.
    * - ``degrade_16_to_8``
      - spares enabled, three lanes fail one at a time in each direction under
        traffic: two repairs onto the spares, then 8 lanes
-     - passes in the full regression
+     - passes
    * - ``degrade_8_to_4``
      - no spares, one failure (8 lanes) and then eight lanes at once (4 lanes)
        in each direction under traffic
-     - passes in the full regression
+     - passes
    * - ``repair_one_spare``
      - one spare enabled at random, one failure per direction, 16 lanes kept
-     - passes in the full regression
+     - passes
    * - ``repair_two_spares``
      - two failures per direction, one at a time, 16 lanes kept
-     - passes in the full regression
+     - passes
    * - ``fail_no_spare``
      - no spares, one failure per direction degrades it to 8 lanes
-     - passes in the full regression
+     - passes
    * - ``reversal``
      - both directions reversed, then each alone, then both at 8 lanes, with
        ``RX_REVERSED`` checked on both sides
-     - passes in the full regression
+     - passes
    * - ``reversal_repair``
      - both directions reversed, repairs in both, including transmit lane 0,
        which arrives next to the spares
-     - passes in the full regression
+     - passes
    * - ``skew_each_lane``
      - 3 cycles of skew on each of the 18 lanes in turn with the others at 0,
        and the reverse, at 16, 8 and 4 lanes
-     - passes in the full regression
+     - passes
    * - ``lane_fail_mid_replay``
      - ``MARKER_INTERVAL`` 8, ``MARKER_ERR_LIMIT`` 1, A->B at one ready in 8.
        A DATA flit and its first NAK are lost, and a lane fails while A
        replays the window. The last DATA flit before the recovery must be a
        replay short of the window end, and flits sent before must be sent
        again at 8 lanes after it (up to three attempts to place the failure)
-     - passes in the full regression
+     - passes
    * - ``recovery_full_queues``
      - host A stalls RREADY and memory A stalls ARREADY until side A's R and
        AR receive queues hold 64 and 16 records (counted from the wire), then
        a lane fails in each direction in turn
-     - passes in the full regression
+     - passes
    * - ``fec_change_active``
      - ``ura_link_up`` with FEC off at side A while ACTIVE with FEC on and
        reads in flight. Both sides must reach DOWN without the training
        timeout (``TRAIN_TIMEOUT`` 40,000), every read must complete, and the
        link then comes up with FEC off, latched, and carries traffic
-     - passes in the full regression
+     - passes
    * - ``tx_ready_throttle``
      - ready one cycle in 8, 4 and 2 and at random, with different patterns
        per direction, at 16, 8 and 4 lanes
-     - passes in the full regression
+     - passes
    * - ``bringup_ber``
      - 50 bring-ups with random errors at 1e-5 on every lane, each reaching
        ACTIVE at 16 lanes with every lane good and no return to DOWN
-     - passes in the full regression
+     - passes
    * - ``bringup_bit_errors``
      - the training and deskew word kinds and every distinct CONFIG word seen
        on one lane in a clean bring-up, and the first marker, each hit by one
        bit error in its own bring-up, which must reach ACTIVE at 16 lanes
        without DOWN
-     - passes in the full regression
+     - passes
    * - ``lane_corr_physical``
      - both directions reversed and a spare in use after a repair. Bit errors
        on transmit lane 16 and then on a random lane in use must move only
        ``LANE_CORR[17 - t]`` at the receiver, by exactly the damaged flits
-     - passes in the full regression
+     - passes
    * - ``peer_down_below_4``
      - no spares, A->B goes to 8 and then 4 lanes, then the last 4 fail with
        reads outstanding at both hosts. Both ``LINK_DOWN`` interrupts must
        rise within two marker periods of each other, and both hosts must see
        SLVERR
-     - passes in the full regression
+     - passes
    * - ``ber_marker_window``
      - 200,000 cycles of traffic at each width with random errors at 1e-5 on
        every lane, no recovery, every lane good, and some marker check
        failures counted
-     - passes in the full regression
+     - passes
    * - ``notice_payload_all_beats``
      - a 60,000-byte dense packet whose bytes put link-down notice words into
        flit words 1 to 12 (in rounds 2 and 3 a training word on one of
@@ -654,12 +665,30 @@ specification does not say what they carry.
        or its part outside training is not under it (512 ACK-less cycles,
        128 of them outside training, on seeds 1 and 2)
      - passes
+   * - ``recovery_one_replay``
+     - ``MARKER_INTERVAL`` 8, ``ACK_TIMEOUT`` 100, 0.512 Gb/s, R data A->B.
+       B asks for a recovery with ``ura_link_up`` while A streams to it. A
+       must count exactly one replay and the A->B lanes must carry exactly
+       one, B may count at most one, and neither side may count an ACK
+       timeout. The test fails as a stimulus fault unless the recovery takes
+       more than twice ``ACK_TIMEOUT``
+     - passes
+   * - ``notice_lookalike_payload``
+     - dense packets both ways whose chunks put training words on lanes 1
+       to 3 and link-down notice words on lanes 4 to 12, with beat counts
+       stepping by one from flit to flit. Each side in turn asks for a
+       recovery while they flow, six rounds at 2.048, 1.024 and 0.512 Gb/s.
+       Every recovery must end ACTIVE with no DOWN, and both monitors must
+       have seen the forged training words on lanes 1 to 3
+     - passes
 
-The peer bound in ``peer_down_below_4`` is two marker periods, the time in
-which a peer must recognize training words in a recovery, because
-``doc/interface.rst`` gives no bound for DOWN.
+The peer bound in ``peer_down_below_4`` is two marker periods plus 64 cycles
+between the two ``LINK_DOWN`` interrupts. It is looser than the bound the
+interface specification gives for a training peer (``MARKER_INTERVAL`` + 3
+beats plus 4 cycles after the first notice word of its third lane), which the
+lanes unit testbench checks.
 
-The rules these tests check are now written in ``doc/interface.rst``. No
+The interface specification gives the rules these tests check. No
 flit payload may take a link DOWN. The ACK timer is held outside ACTIVE, so a
 recovery causes exactly one replay, from the E the peer sends in CONFIG. A
 flit that the decoder flags counts in ``FEC_UNCORR`` only, and ``CRC_ERR``
@@ -674,7 +703,7 @@ Assertions
 Every unit has a checker module in ``dv/sva`` that ends with a ``bind``
 statement, so the checker is placed inside every instance of the unit it
 checks. The unit testbenches list their own checkers in their ``tb.f``, and
-the top-level file list ``dv/tb/tb.f`` lists all ten, so every top-level
+the top-level file list ``dv/tb/tb.f`` lists all eleven, so every top-level
 test runs with every checker in both adapters (for example
 ``tb_top.dut_a.u_rty.u_rty_checker.a_replay_port``).
 
@@ -714,6 +743,14 @@ to the simulator arguments.
        while a response channel is eligible at most the request weight in
        request grants and at most the request, stream and message weights
        together in other grants before a response grant
+   * - ``ura_vc_ram_queue_checker``
+     - ``ura_vc_ram_queue``
+     - no read and write of one SRAM address in one cycle, reads only of
+       written entries and writes only over read ones, the count equal to
+       the SRAM entries plus the holding slots, the SRAM used only behind
+       full holding slots, reads in flight equal to the holding slots still
+       empty and returning in order, and the head offered whenever the queue
+       holds a record
    * - ``ura_fmt_checker``
      - ``ura_fmt``
      - at most two records in flight and one slot per program, one-word
@@ -1145,7 +1182,7 @@ Test plan
        while the link is ACTIVE, while one side trains alone (TRAIN) or past
        the slot limit, and ``IRQ_STATUS`` write-one-to-clear with ``irq``
        following status and enable
-     - passes in the full regression
+     - passes
    * - ``csr_counters``
      - exact counts of corrected symbols per way and per physical lane,
        NAKs and replays from errors the channel injects, the stream and
@@ -1157,7 +1194,7 @@ Test plan
        symbols of way 0 with zero syndromes, also with one other way corrected)
        or with FEC off in ``CRC_ERR``
        alone
-     - passes in the full regression
+     - passes
    * - ``reset_first_cycle``
      - each adapter held in reset with a transfer offered on every port
        (every ready and valid low, ``irq`` low, PHY words zero), then an AXI
@@ -1183,7 +1220,10 @@ Test plan
        fails as a stimulus fault
      - passes
 
-The status column gives the result of the last run of ``dv/tests/regress.list``.
+The status column gives the result of the last run of each test. The gate
+(``make test``) runs every top-level test once, on its first listed seed, and
+``make regress`` runs every seed of ``dv/tests/regress.list``. The README says
+which of the two was run on this tree.
 With the parser finishing a flit in the same cycle as its last slot when NOP
 padding follows, a clean channel shows no payload FIFO drops or sequence gaps
 in ``read_many_ids`` and ``read_both_directions`` (``FIFO_DROPS`` and
@@ -1200,13 +1240,18 @@ seed, for example::
 The last line of the output is ``TEST <name> SEED <n> PASSED`` or ``TEST
 <name> SEED <n> FAILED: <reason>``, and a failure ends the simulation with
 ``$fatal``. The reason names the side, the flit, the byte, the expected value
-and the value seen. ``make test`` without ``TEST`` runs the list in
-``dv/tests/regress.list``, which holds a few seeds of every test. The latency
-and ``ber_1e5`` tests also print ``METRIC`` lines that the regression script
+and the value seen. ``make test`` without ``TEST`` is the gate. It runs every
+unit testbench and every test of ``dv/tests/regress.list`` once on the
+default build, and the tests of ``dv/tests/regress_seq.list`` once on the
+dense and sequenced gate builds. ``make regress`` runs every listed seed,
+``dv/tests/regress.list`` on the default and dense builds and
+``dv/tests/regress_seq.list`` on the sequenced build. The latency and
+``ber_1e5`` tests also print ``METRIC`` lines that the regression script
 collects. A test that fails and is not yet fixed stays in the list and gets a
-line in ``dv/tests/known_issues.list`` (the test name, the seed, ``dense``
-if only the dense build fails, and the reason), so the regression reports it
-as known without failing.
+line in ``dv/tests/known_issues.list`` (the test name, the seed or ``*``,
+optionally the build ``default``, ``dense`` or ``seq``, a quoted signature
+that its failure line must match, and the reason), so the regression reports
+it as known without failing.
 
 Formal proofs of retry and credits
 ----------------------------------
@@ -1365,26 +1410,27 @@ credit count that wraps and drops a held channel's credit.
 Coverage
 --------
 
-Code coverage and the cover points of the test plan are collected in the same
-runs as the tests, so the regression runs once for both. The default
-top-level build and every unit testbench are built with Verilator's
-``--coverage-line`` and ``--coverage-user``. Line coverage counts statement
-blocks, and it also counts both arms of every ``if`` and every ``case`` item,
-which we report as branches. Every run writes its own data file into
-``build/coverage/data`` (named after the test and seed, or ``unit_<unit>`` and
-the seed). A whole ``make test`` clears the folder first, and a single
-``make test TEST=...`` or ``make unit UNIT=...`` adds or replaces its own
-file. The dense build is not instrumented, because it runs the same tests on
-the same RTL with other ROM contents and table entries.
+Code coverage and the cover points of the test plan are collected by
+``make coverage`` in builds of their own. The default top-level testbench
+(``build/cov/tb``) and every unit testbench (``build/cov/unit``) are built with
+Verilator's ``--coverage-line`` and ``--coverage-user``, and the target runs
+every unit testbench on seed 1 and every test of ``dv/tests/regress.list``
+once, on its first listed seed. Line coverage counts statement blocks, and it
+also counts both arms of every ``if`` and every ``case`` item, which we report
+as branches. Every run writes its own data file into ``build/coverage/data``
+(named after the test and seed, or ``unit_<unit>`` and the seed), and the
+folder is cleared before the runs. The plain builds of ``make test`` write no
+coverage data. The dense and sequenced builds are not instrumented, because
+they run the same tests on the same RTL with other ROM contents and table
+entries.
 
-``make coverage`` merges the files with ``verilator_coverage --write``,
+``make coverage`` then merges the files with ``verilator_coverage --write``,
 writes annotated sources to ``build/coverage/annotate`` and the report to
 ``build/coverage/report.txt``, and lists every code point never hit in
-``build/coverage/missed.txt``. When the data folder is empty it runs
-``make test`` first. Only files under ``rtl/`` count. A point in a module that
-is instantiated more than once, or that runs in a unit testbench and at the
-top level, counts as hit when any instance hits it. Files directly in
-``rtl/`` are reported as ``top``.
+``build/coverage/missed.txt``. Only files under ``rtl/`` count. A point in a
+module that is instantiated more than once, or that runs in a unit testbench
+and at the top level, counts as hit when any instance hits it. Files directly
+in ``rtl/`` are reported as ``top``.
 
 The target is 90% of the line points and 90% of the branch points, per unit
 folder and in total. ``make coverage`` fails when a figure is under target,
@@ -1423,9 +1469,10 @@ testbench before ``ura_tb_cover`` was added, so its cost is in the figures.
      - 4.26 s
      - 1.59
 
-The longer tests take about 1.6 times as long instrumented. The regression
-time in CI grows by that factor on the default top-level half and the unit
-testbenches, less the time of a second regression run that is saved.
+The longer tests take about 1.6 times as long instrumented. The coverage step
+of CI runs the unit testbenches and the default top-level tests a second time
+on the instrumented builds, so it costs about 1.6 times that part of
+``make test``.
 
 Exclusions
 ~~~~~~~~~~
