@@ -150,15 +150,15 @@ package ura_pkg;
 
   // AR and AW: lane 0 address, lane 1 attributes
   typedef struct packed {
-    logic [3:0]                   region;
-    logic [3:0]                   qos;
-    logic [2:0]                   prot;
-    logic [3:0]                   cache;
-    logic                         lock;
-    logic [1:0]                   burst;
-    logic [2:0]                   size;
-    logic [7:0]                   len;
-    logic [URA_AXI_ID_BITS-1:0]   id;
+    logic [3:0]                 region;
+    logic [3:0]                 qos;
+    logic [2:0]                 prot;
+    logic [3:0]                 cache;
+    logic                       lock;
+    logic [1:0]                 burst;
+    logic [2:0]                 size;
+    logic [7:0]                 len;
+    logic [URA_AXI_ID_BITS-1:0] id;
   } ura_axi_attr_t;
 
   typedef struct packed {
@@ -199,9 +199,7 @@ package ura_pkg;
   } ura_strm_rec_t;
 
   // Message: lane 0
-  typedef struct packed {
-    logic [URA_MSG_BITS-1:0] data;
-  } ura_msg_rec_t;
+  typedef struct packed {logic [URA_MSG_BITS-1:0] data;} ura_msg_rec_t;
 
   localparam int unsigned URA_ADDR_REC_BITS = $bits(ura_addr_rec_t);
   localparam int unsigned URA_W_REC_BITS = $bits(ura_w_rec_t);
@@ -221,87 +219,85 @@ package ura_pkg;
   } ura_prs_field_t;
 
   typedef struct packed {
-    logic                                  valid;
-    ura_chan_e                             chan;
-    logic                                  next_state;
-    logic [5:0]                            len_base;
-    logic [2:0]                            len_width;
-    logic [8:0]                            len_offset;
-    ura_prs_field_t [URA_REC_FIELDS-1:0]   field;
+    logic                                valid;
+    ura_chan_e                           chan;
+    logic                                next_state;
+    logic [5:0]                          len_base;
+    logic [2:0]                          len_width;
+    logic [8:0]                          len_offset;
+    ura_prs_field_t [URA_REC_FIELDS-1:0] field;
   } ura_prs_entry_t;
 
   typedef ura_prs_entry_t [URA_PRS_ENTRIES-1:0] ura_prs_table_t;
 
   // Configuration from the register file
   typedef struct packed {
-    logic                            link_up_req;
-    logic                            link_down_req;
-    ura_width_e                      width_cap;
-    logic [URA_NUM_SPARES-1:0]       spare_mask;
-    ura_fec_e                        fec_mode;
-    logic [URA_NUM_VC-1:0][3:0]      vc_weight;
-    logic [15:0]                     ack_timeout;
-    logic [15:0]                     nak_timeout;
-    logic [9:0]                      marker_interval;
-    logic [4:0]                      credit_interval;
-    logic [7:0]                      marker_err_limit;
-    logic [23:0]                     train_timeout;
+    logic                       link_up_req;
+    logic                       link_down_req;
+    ura_width_e                 width_cap;
+    logic [URA_NUM_SPARES-1:0]  spare_mask;
+    ura_fec_e                   fec_mode;
+    logic [URA_NUM_VC-1:0][3:0] vc_weight;
+    logic [15:0]                ack_timeout;
+    logic [15:0]                nak_timeout;
+    logic [9:0]                 marker_interval;
+    logic [4:0]                 credit_interval;
+    logic [7:0]                 marker_err_limit;
+    logic [23:0]                train_timeout;
   } ura_csr_cfg_t;
 
   // Link status to the register file
   typedef struct packed {
-    ura_link_state_e                 state;
-    ura_width_e                      tx_width;
-    ura_width_e                      rx_width;
-    ura_fec_e                        fec_mode;
-    logic [URA_NUM_PHY_LANES-1:0]    rx_good_lanes;
-    logic [URA_NUM_PHY_LANES-1:0]    rx_locked_lanes;
-    logic                            rx_reversed;
+    ura_link_state_e                                      state;
+    ura_width_e                                           tx_width;
+    ura_width_e                                           rx_width;
+    ura_fec_e                                             fec_mode;
+    logic [URA_NUM_PHY_LANES-1:0]                         rx_good_lanes;
+    logic [URA_NUM_PHY_LANES-1:0]                         rx_locked_lanes;
+    logic                                                 rx_reversed;
     // Physical receive lane of each flit word, for the per-lane counters
     logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] rx_word_lane;
   } ura_lan_status_t;
 
   // Event pulses, counted by the register file
   typedef struct packed {
-    logic                            trained;
-    logic                            recovery;
-    logic                            down;
-    logic                            train_timeout;
-    logic [URA_NUM_PHY_LANES-1:0]    marker_err;
+    logic                         trained;
+    logic                         recovery;
+    logic                         down;
+    logic                         train_timeout;
+    logic [URA_NUM_PHY_LANES-1:0] marker_err;
   } ura_lan_evt_t;
 
   typedef struct packed {
-    logic [URA_FEC_WAYS-1:0]         corrected;
-    logic                            uncorrectable;
-    logic                            crc_err;
-    logic [URA_FLIT_WORDS-1:0]       word_corrected;
+    logic [URA_FEC_WAYS-1:0]   corrected;
+    logic                      uncorrectable;
+    logic                      crc_err;
+    logic [URA_FLIT_WORDS-1:0] word_corrected;
   } ura_itg_evt_t;
 
   typedef struct packed {
-    logic                            flit_sent;
-    logic                            flit_rcvd;
-    logic                            nak_sent;
-    logic                            nak_rcvd;
-    logic                            replay;
-    logic                            ack_timeout;
-    logic                            seq_gap;
-    logic                            dup_drop;
-    logic                            fifo_drop;
+    logic flit_sent;
+    logic flit_rcvd;
+    logic nak_sent;
+    logic nak_rcvd;
+    logic replay;
+    logic ack_timeout;
+    logic seq_gap;
+    logic dup_drop;
+    logic fifo_drop;
   } ura_rty_evt_t;
 
   typedef struct packed {
-    logic                            bad_slot;
-    logic                            bad_length;
+    logic bad_slot;
+    logic bad_length;
   } ura_prs_evt_t;
 
   typedef struct packed {
-    logic                            queue_overflow;
-    logic                            credit_overflow;
+    logic queue_overflow;
+    logic credit_overflow;
   } ura_vc_evt_t;
 
-  typedef struct packed {
-    logic                            rom_overrun;
-  } ura_fmt_evt_t;
+  typedef struct packed {logic rom_overrun;} ura_fmt_evt_t;
 
   // Conversions between records and images
   function automatic ura_rec_image_t ura_image(logic [URA_REC_BITS-1:0] rec_bits);

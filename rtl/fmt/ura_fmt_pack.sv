@@ -52,71 +52,71 @@ module ura_fmt_pack
   localparam pos_t CREDIT_SKIP = pos_t'(URA_CREDIT_BYTES);
   localparam pos_t MARGIN = pos_t'(MARGIN_BYTES);
 
-  window_t                    window_q;
-  window_t                    window_keep;
-  window_t                    window_shifted;
-  window_t                    window_fresh;
-  window_t                    window_next;
-  window_t                    slot_placed;
-  gapped_t                    slot_gapped;
-  pos_t                       fill_q;
-  pos_t                       fill_keep;
-  pos_t                       fill_take;
-  pos_t                       fill_next;
-  pos_t                       payload_len;
-  pos_t                       window_len;
-  pos_t                       boundary;
-  pos_t                       boundary_after;
-  pos_t                       boundary_before;
-  logic [FMT_FILL_BITS-1:0]   room;
-  pos_t                       fill_less;
-  pos_t                       end_plain;
-  pos_t                       end_block;
-  pos_t                       end_pad;
-  pos_t                       end_plain_less;
-  pos_t                       end_block_less;
-  pos_t                       end_pad_less;
-  pos_t                       start_pos;
-  pos_t                       start_end;
-  pos_t                       start_end_less;
-  pos_t                       place_pos;
-  pos_t                       slot_base_q;
-  pos_t                       slot_base_keep;
-  pos_t                       slot_base_next;
-  pos_t                       used_keep;
-  pos_t                       used_take;
-  pos_t                       slot_len;
-  pos_t                       fresh_len;
-  pos_t [FLITS+1:0]           flit_start;
-  logic [CREDIT_FLAGS-1:0]    credit_q;
-  logic [CREDIT_FLAGS-1:0]    credit_keep;
-  logic [CREDIT_FLAGS-1:0]    credit_take;
-  logic [CREDIT_FLAGS-1:0]    credit_next;
-  logic [CREDIT_FLAGS-1:0]    reserve_flag;
-  logic [FMT_FILL_BITS-1:0]   gap_at;
-  logic [FMT_FILL_BITS-1:0]   slot_gap_at_q;
-  logic [FMT_FILL_BITS-1:0]   slot_len_q;
-  logic [FLITS+1:0]           fill_below;
-  logic                       slot_open_q;
-  logic                       slot_gap_q;
-  logic                       slot_gap_next;
-  logic                       take;
-  logic                       fresh;
-  logic                       at_open;
-  logic                       crosses;
-  logic                       beside;
-  logic                       can_reserve;
-  logic                       reserve_open;
-  logic                       reserve_gap;
-  logic                       reserve_pad;
-  logic                       reserve_fresh;
-  logic                       gap;
-  logic                       place;
-  logic                       place_start;
-  logic                       fits_keep;
-  logic                       fits_take;
-  logic                       overflow_check_q;
-  logic                       overflow_q;
+  window_t                     window_q;
+  window_t                     window_keep;
+  window_t                     window_shifted;
+  window_t                     window_fresh;
+  window_t                     window_next;
+  window_t                     slot_placed;
+  gapped_t                     slot_gapped;
+  pos_t                        fill_q;
+  pos_t                        fill_keep;
+  pos_t                        fill_take;
+  pos_t                        fill_next;
+  pos_t                        payload_len;
+  pos_t                        window_len;
+  pos_t                        boundary;
+  pos_t                        boundary_after;
+  pos_t                        boundary_before;
+  logic    [FMT_FILL_BITS-1:0] room;
+  pos_t                        fill_less;
+  pos_t                        end_plain;
+  pos_t                        end_block;
+  pos_t                        end_pad;
+  pos_t                        end_plain_less;
+  pos_t                        end_block_less;
+  pos_t                        end_pad_less;
+  pos_t                        start_pos;
+  pos_t                        start_end;
+  pos_t                        start_end_less;
+  pos_t                        place_pos;
+  pos_t                        slot_base_q;
+  pos_t                        slot_base_keep;
+  pos_t                        slot_base_next;
+  pos_t                        used_keep;
+  pos_t                        used_take;
+  pos_t                        slot_len;
+  pos_t                        fresh_len;
+  pos_t    [        FLITS+1:0] flit_start;
+  logic    [ CREDIT_FLAGS-1:0] credit_q;
+  logic    [ CREDIT_FLAGS-1:0] credit_keep;
+  logic    [ CREDIT_FLAGS-1:0] credit_take;
+  logic    [ CREDIT_FLAGS-1:0] credit_next;
+  logic    [ CREDIT_FLAGS-1:0] reserve_flag;
+  logic    [FMT_FILL_BITS-1:0] gap_at;
+  logic    [FMT_FILL_BITS-1:0] slot_gap_at_q;
+  logic    [FMT_FILL_BITS-1:0] slot_len_q;
+  logic    [        FLITS+1:0] fill_below;
+  logic                        slot_open_q;
+  logic                        slot_gap_q;
+  logic                        slot_gap_next;
+  logic                        take;
+  logic                        fresh;
+  logic                        at_open;
+  logic                        crosses;
+  logic                        beside;
+  logic                        can_reserve;
+  logic                        reserve_open;
+  logic                        reserve_gap;
+  logic                        reserve_pad;
+  logic                        reserve_fresh;
+  logic                        gap;
+  logic                        place;
+  logic                        place_start;
+  logic                        fits_keep;
+  logic                        fits_take;
+  logic                        overflow_check_q;
+  logic                        overflow_q;
 
   // Flit boundaries of the FEC mode
   assign payload_len = (lan_all_fec_mode == URA_FEC_SSC3) ? pos_t'(URA_PAYLOAD_FEC_BYTES)
@@ -131,7 +131,7 @@ module ura_fmt_pack
   end
 
   // Front flit to retry
-  assign fmt_rty_valid_t3 = (fill_q != '0) && !(slot_open_q && slot_base_q < payload_len);
+  assign fmt_rty_valid_t3  = (fill_q != '0) && !(slot_open_q && slot_base_q < payload_len);
   assign fmt_rty_credit_t3 = credit_q[0];
   always_comb begin
     for (int byte_index = 0; byte_index < SLOT_BYTES; byte_index++) begin
@@ -147,7 +147,7 @@ module ura_fmt_pack
   // the block would run past that flit, it starts after the block instead and
   // the bytes it leaves behind are padding.
   always_comb begin
-    at_open  = 1'b0;
+    at_open = 1'b0;
     boundary = flit_start[FLITS+1];
     boundary_after = flit_start[FLITS+1] + payload_len;
     boundary_before = flit_start[FLITS];
@@ -264,15 +264,15 @@ module ura_fmt_pack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= '0;
-      fill_q <= '0;
+      fill_q   <= '0;
       credit_q <= '0;
     end else if (lan_all_down) begin
       window_q <= '0;
-      fill_q <= '0;
+      fill_q   <= '0;
       credit_q <= '0;
     end else if (take || place) begin
       window_q <= window_next;
-      fill_q <= fill_next;
+      fill_q   <= fill_next;
       credit_q <= credit_next;
     end
   end

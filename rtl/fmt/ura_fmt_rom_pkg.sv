@@ -380,11 +380,14 @@ package ura_fmt_rom_pkg;
   function automatic fmt_word_t fmt_dense_word(fmt_pc_t offset, ura_fec_e fec_mode);
     fmt_word_t word;
     case (offset)
-      FMT_PROG_DENSE_AR: word = fmt_with_insert(fmt_word_slot(FMT_SLOT_AR_SHORT, 9, 4, 5), 64, 4, 29);
-      FMT_PROG_DENSE_AW: word = fmt_with_insert(fmt_word_slot(FMT_SLOT_AW_SHORT, 9, 4, 5), 64, 4, 29);
+      FMT_PROG_DENSE_AR:
+      word = fmt_with_insert(fmt_word_slot(FMT_SLOT_AR_SHORT, 9, 4, 5), 64, 4, 29);
+      FMT_PROG_DENSE_AW:
+      word = fmt_with_insert(fmt_word_slot(FMT_SLOT_AW_SHORT, 9, 4, 5), 64, 4, 29);
 
       // W with all strobes, last beside the type nibble
-      FMT_PROG_DENSE_W: word = fmt_with_insert(fmt_word_slot(URA_SLOT_W_FULL, 17, 16, 1), 128, 4, 1);
+      FMT_PROG_DENSE_W:
+      word = fmt_with_insert(fmt_word_slot(URA_SLOT_W_FULL, 17, 16, 1), 128, 4, 1);
 
       // Message with 4 or 8 data bytes, the length extension at bits 6:4
       FMT_PROG_DENSE_MSG: word = fmt_word_slot(URA_SLOT_MSG, 5, 4, 1);
@@ -392,8 +395,7 @@ package ura_fmt_rom_pkg;
       word = fmt_with_value_insert(fmt_word_slot(URA_SLOT_MSG, 9, 8, 1), FMT_SRC_IMM, 4, 3, 4);
 
       default:
-      word = (fec_mode == URA_FEC_SSC3) ? fmt_strm_fec_word(offset) :
-          fmt_strm_nofec_word(offset);
+      word = (fec_mode == URA_FEC_SSC3) ? fmt_strm_fec_word(offset) : fmt_strm_nofec_word(offset);
     endcase
     return word;
   endfunction
@@ -415,9 +417,9 @@ package ura_fmt_rom_pkg;
     return word;
   endfunction
 
-  function automatic fmt_word_t fmt_with_branch(fmt_word_t base, fmt_cond_e cond, int unsigned src_bit,
-                                                int unsigned width, int unsigned imm,
-                                                fmt_pc_t target);
+  function automatic fmt_word_t fmt_with_branch(fmt_word_t base, fmt_cond_e cond,
+                                                int unsigned src_bit, int unsigned width,
+                                                int unsigned imm, fmt_pc_t target);
     fmt_word_t word;
     word = fmt_with_op(base, FMT_OP_BRANCH, FMT_SRC_REC, src_bit, width, imm);
     word.cond = cond;
@@ -440,8 +442,16 @@ package ura_fmt_rom_pkg;
     case (offset)
       // W with every strobe set, or a branch to the partial slot
       FMT_PROG_SEQ_W:
-      word = fmt_with_branch(fmt_word_slot(URA_SLOT_W_FULL, 18, 17, 1), FMT_COND_NE, FMT_W_STRB_BIT,
-                             URA_AXI_STRB_BITS, 0, base + FMT_PROG_SEQ_W_PART);
+      word = fmt_with_branch(
+          fmt_word_slot(
+              URA_SLOT_W_FULL, 18, 17, 1
+          ),
+          FMT_COND_NE,
+          FMT_W_STRB_BIT,
+          URA_AXI_STRB_BITS,
+          0,
+          base + FMT_PROG_SEQ_W_PART
+      );
       FMT_PROG_SEQ_W_PART: begin
         word = fmt_word_slot(URA_SLOT_W_PART, 19, 16, 3);
         word.end_prog = 1'b0;
@@ -490,15 +500,15 @@ package ura_fmt_rom_pkg;
   // the record never steer a program
   // verilator lint_off UNUSEDSIGNAL  // only the control and kind bits of the record are read
   function automatic fmt_chunk_e fmt_chunk(ura_chan_e chan, ura_rec_image_t rec);
-    logic       sop;
-    logic       eop;
-    logic [5:0] count;
-    logic [5:0] split;
-    logic       tail;
-    logic       strobed;
-    logic       upper;
-    logic       qos_region;
-    fmt_chunk_e kind;
+    logic             sop;
+    logic             eop;
+    logic       [5:0] count;
+    logic       [5:0] split;
+    logic             tail;
+    logic             strobed;
+    logic             upper;
+    logic             qos_region;
+    fmt_chunk_e       kind;
     sop        = rec[FMT_STRM_SOP_BIT];
     eop        = rec[FMT_STRM_EOP_BIT];
     count      = rec[FMT_STRM_COUNT_BIT+:6];
@@ -753,8 +763,9 @@ package ura_fmt_rom_pkg;
     for (int entry = 0; entry < FMT_ENTRIES; entry++) begin
       index = fmt_entry_index_t'(entry);
       word  = entries[entry].word;
-      if (ura_chan_e'(index[FMT_CHUNK_BITS+:$bits(ura_chan_e)]) == URA_CHAN_STRM &&
-          (!word.end_prog || word.op == FMT_OP_BRANCH || word.count_branch))
+      if (ura_chan_e'(index[FMT_CHUNK_BITS+:$bits(
+              ura_chan_e
+          )]) == URA_CHAN_STRM && (!word.end_prog || word.op == FMT_OP_BRANCH || word.count_branch))
         return 1'b0;
     end
     return 1'b1;

@@ -143,11 +143,11 @@ module ura_lan_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_valid_q <= 1'b0;
-      flit_idle_q <= 1'b0;
+      flit_idle_q  <= 1'b0;
       hold_valid_q <= 1'b0;
     end else if (!sending) begin
       flit_valid_q <= 1'b0;
-      flit_idle_q <= 1'b0;
+      flit_idle_q  <= 1'b0;
       hold_valid_q <= 1'b0;
     end else begin
       if (flit_free) begin

@@ -65,8 +65,8 @@ module ura_prt_msg
   logic [1:0] in_lost;
   logic [1:0] out_lost;
 
-  assign in_lost = in_count + 2'(msg_in_valid && msg_in_ready);
-  assign out_lost = 2'(out_count == 2'd2) + 2'(vc_prt_msg_valid_r6 && prt_vc_msg_ready_r6);
+  assign in_lost   = in_count + 2'(msg_in_valid && msg_in_ready);
+  assign out_lost  = 2'(out_count == 2'd2) + 2'(vc_prt_msg_valid_r6 && prt_vc_msg_ready_r6);
   assign msg_drops = lan_all_down ? (in_lost + out_lost) : '0;
 
 endmodule

@@ -328,7 +328,7 @@ module ura_prt_strm_chunk
   // Byte ring
   ura_prt_strm_ring #(
       .WRITE_BYTES(STRM_SEG_BYTES),
-      .READ_BYTES(STRM_CHUNK_BYTES)
+      .READ_BYTES (STRM_CHUNK_BYTES)
   ) u_ring (
       .clk(clk),
       .write_en(take_seg),

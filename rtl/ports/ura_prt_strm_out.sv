@@ -294,7 +294,7 @@ module ura_prt_strm_out
 
   ura_prt_strm_ring #(
       .WRITE_BYTES(STRM_CHUNK_BYTES),
-      .READ_BYTES(BEAT)
+      .READ_BYTES (BEAT)
   ) u_ring (
       .clk(clk),
       .write_en(write_ok),
