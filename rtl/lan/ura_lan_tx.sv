@@ -1,14 +1,13 @@
 // Transmit lanes: flit register, striping, markers and control words
 //
 // We pick each beat of the PHY output register from the link state and load it
-// only on phy_tx_ready. In ACTIVE the first beat is a marker, then come
-// marker_interval flit beats and another marker, and so on. At 8 or 4 lanes a
-// flit takes two or four beats. A one-flit hold register in front of the flit
-// register lets lan_rty_ready_t3 come from flops alone, while a flit offered
-// when the flit register frees up still goes straight into it. An idle NULL
-// waiting in the flit register gives way to the next flit retry offers, so on
-// a slow lane a record never queues behind filler. On entry to RECOVERY we
-// finish the flits already taken before the training words start.
+// only on phy_tx_ready. In ACTIVE a marker beat is followed by marker_interval
+// flit beats, and a flit takes one, two or four beats at 16, 8 or 4 lanes. A
+// one-flit hold register in front of the flit register lets lan_rty_ready_t3
+// come from flops alone, and an idle NULL waiting in the flit register gives
+// way to the next flit, so a record never queues behind filler on a slow lane.
+// On entry to RECOVERY we finish the flits already taken before the training
+// words start.
 module ura_lan_tx
   import ura_pkg::*;
   import ura_lan_pkg::*;

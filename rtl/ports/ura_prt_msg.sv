@@ -1,6 +1,8 @@
-// Message front end: an input register toward the scheduler and an output register from the receive queue.
-// At link-down the input register is emptied and messages offered while the
-// link is down are taken and dropped, each one counted.
+// Message front end
+//
+// An input register feeds the scheduler and an output register holds
+// messages from the receive queue. At link-down the input register is emptied,
+// and messages offered while the link is down are taken, dropped and counted.
 module ura_prt_msg
   import ura_pkg::*;
 (

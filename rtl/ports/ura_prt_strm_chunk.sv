@@ -1,13 +1,13 @@
-// Stream chunker: compacted bytes in, chunk records out.
-// We keep the byte stream (timestamps included) in a 128-byte ring and track
-// at most two packets in it, the one being cut (A) and the one behind it (B).
-// Each cycle the chunk kind is picked from byte counts alone, so the ring data
-// only passes a rotator on its way into the record. A packet tail is joined
-// to the head of B whenever B has arrived and the tail leaves room for B's
-// timestamp, which keeps the slots full with packets back to back. The input
-// may already have sent the head of a segment that reaches an empty chunker
-// (seg_sent bytes), and those bytes are written but skipped by the read
-// pointer.
+// Stream chunker: compacted bytes in, chunk records out
+//
+// We keep the byte stream (timestamps included) in a 128-byte ring and track at
+// most two packets in it, the one being cut (A) and the one behind it (B). Each
+// cycle the chunk kind is picked from byte counts alone, so the ring data only
+// passes a rotator on its way into the record. A packet tail is joined to the
+// head of B whenever B has arrived and the tail leaves room for B's timestamp,
+// which keeps the slots full with packets back to back. The input may already
+// have sent the head of a segment that reaches an empty chunker (seg_sent
+// bytes), and those bytes are written but skipped by the read pointer.
 module ura_prt_strm_chunk
   import ura_pkg::*;
   import ura_prt_strm_pkg::*;

@@ -1,9 +1,10 @@
-// Null-byte removal for the stream input.
+// Null-byte removal for the stream input
+//
 // We count the null bytes below every byte with a Kogge-Stone prefix sum, then
 // move each kept byte down by its count through six shift stages, lowest bit
-// first, which never lets two kept bytes meet. The network is combinational
-// and fits in the cycle of the handshake. A packet's first beat gets its
-// timestamp put in front.
+// first, which never lets two kept bytes meet. The network is combinational and
+// fits in the cycle of the handshake. A packet's first beat gets its timestamp
+// put in front.
 module ura_prt_strm_compact
   import ura_pkg::*;
   import ura_prt_strm_pkg::*;

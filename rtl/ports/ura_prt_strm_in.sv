@@ -1,4 +1,5 @@
-// AXI4-Stream input: beats to stream chunk records.
+// AXI4-Stream input: beats to stream chunk records
+//
 // Accepted beats lose their null bytes in the handshake cycle and wait in a
 // small FIFO, whose free entries we count as credits so that TREADY is a flop.
 // The chunker then cuts the byte stream into records. A packet's first beat

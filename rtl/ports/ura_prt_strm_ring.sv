@@ -1,4 +1,5 @@
-// Byte ring of the stream front ends.
+// Byte ring of the stream front ends
+//
 // A write puts the low count bytes of a vector at the write pointer, turned
 // into place by a rotator so that each ring byte has its own enable. A read
 // returns the bytes from the read pointer on, wrapping, with no masking. The

@@ -1,4 +1,10 @@
 // Payload FIFO that shows its two oldest flits and pops up to two a cycle
+//
+// We shift the entries toward entry 0 instead of reading through pointers,
+// so the framer sees the head and next flits straight from flops and no
+// pointer register fans out to a word multiplexer. The pop count arrives
+// late in the cycle, so every candidate is formed beforehand and the pop
+// count only selects among them.
 module ura_prs_fifo
   import ura_pkg::*;
   import ura_prs_pkg::*;
@@ -18,12 +24,6 @@ module ura_prs_fifo
     output logic [URA_PRS_STRIP_COPIES-1:0] next_strip,
     output logic [URA_PRS_COUNT_BITS-1:0] count
 );
-
-  // We shift the entries toward entry 0 instead of reading through pointers,
-  // so the framer sees the head and next flits straight from flops and no
-  // pointer register fans out to a word multiplexer. The pop count arrives
-  // late in the cycle, so every candidate is formed beforehand and the pop
-  // count only selects among them.
 
   localparam int unsigned POP_OPTIONS = 3;
 

@@ -1,4 +1,12 @@
 // Retry: sequence numbers, acknowledgement and go-back-N replay
+//
+// We number DATA flits with N, keep every unacknowledged one in the replay
+// buffer at index seq mod 64, and retire them as the peer's ACK field moves
+// the oldest pointer O. A NAK, an ACK timeout or a recovery restarts replay
+// from a given sequence number, and the header, ACK field and credit block are
+// written after the transmit multiplexer, so replays carry current values. On
+// the receive side we accept only the flit numbered E, send one NAK per loss
+// and drop everything else until E arrives.
 module ura_rty
   import ura_pkg::*;
 #(
@@ -45,14 +53,6 @@ module ura_rty
     input logic lan_all_down,
     output ura_rty_evt_t rty_csr_evt
 );
-
-  // We number DATA flits with N, keep every unacknowledged one in the replay
-  // buffer at index seq mod 64, and retire them as the peer's ACK field moves
-  // the oldest pointer O. A NAK, an ACK timeout or a recovery restarts replay
-  // from a given sequence number, and the header, ACK field and credit block
-  // are written after the transmit multiplexer, so replays carry current values.
-  // On the receive side we accept only the flit numbered E, send one NAK per
-  // loss and drop everything else until E arrives.
 
   localparam int unsigned INDEX_BITS = $clog2(REPLAY_DEPTH);
   localparam int unsigned HDR_BITS = URA_HDR_BYTES * 8;
