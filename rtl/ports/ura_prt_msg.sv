@@ -1,6 +1,8 @@
-// Message front end: an input register toward the scheduler and an output register from the receive queue.
-// At link-down the input register is emptied and messages offered while the
-// link is down are taken and dropped, each one counted.
+// Message front end
+//
+// An input register feeds the scheduler and an output register holds
+// messages from the receive queue. At link-down the input register is emptied,
+// and messages offered while the link is down are taken, dropped and counted.
 module ura_prt_msg
   import ura_pkg::*;
 (
@@ -65,8 +67,8 @@ module ura_prt_msg
   logic [1:0] in_lost;
   logic [1:0] out_lost;
 
-  assign in_lost = in_count + 2'(msg_in_valid && msg_in_ready);
-  assign out_lost = 2'(out_count == 2'd2) + 2'(vc_prt_msg_valid_r6 && prt_vc_msg_ready_r6);
+  assign in_lost   = in_count + 2'(msg_in_valid && msg_in_ready);
+  assign out_lost  = 2'(out_count == 2'd2) + 2'(vc_prt_msg_valid_r6 && prt_vc_msg_ready_r6);
   assign msg_drops = lan_all_down ? (in_lost + out_lost) : '0;
 
 endmodule
