@@ -7,7 +7,8 @@ with the fix now in the design and the test or run that covers it. A second
 review of the plan added rows 10 to 14, and a code review of the first
 complete adapter added rows 15 to 22. A review of the adapter with every front
 end wired added rows 23 to 29, and a review of the coverage, formal, mutant
-and first layout work added rows 30 to 38.
+and first layout work added rows 30 to 38. An audit of the documents against
+the RTL before release added rows 39 to 41.
 
 .. list-table::
    :header-rows: 1
@@ -403,3 +404,36 @@ and first layout work added rows 30 to 38.
      - ``make -C syn synth TOP=<unit>`` for all seven units,
        ``make -C syn submodules TOP=<unit>``, ``make synth`` (see the
        synthesis notes)
+   * - 39
+     - A side in RECOVERY that found the peer's fresh-start flag in CONFIG ran
+       the DOWN actions, ending its outstanding transfers with SLVERR and
+       clearing its queues, but ``IRQ_STATUS.LINK_DOWN`` stayed clear,
+       because it was set only when the state went to DOWN from ACTIVE or
+       RECOVERY. A DOWN from DESKEW or CONFIG in a recovery was missed the
+       same way.
+     - medium
+     - ``LINK_DOWN`` is set by the lanes unit's DOWN event when the link has
+       reached ACTIVE since the last one, so a failed bring-up still leaves
+       it clear.
+     - ports unit testbench (the link-down interrupt cases, and the event
+       in the random interrupt rounds); ``reset_mid_traffic``,
+       ``check_recoveries`` of the lane tests
+   * - 40
+     - A valid parser table entry written with ``CHAN`` 7 was accepted. Its
+       slots were framed, their records matched no receive queue and were
+       dropped, no credit came back, and the sender's channel stalled with
+       the host transaction never completing.
+     - low
+     - Such a write gets PSLVERR and changes nothing, as a length over one
+       payload does.
+     - ports unit testbench (refused writes, random writes under the register
+       model); ``csr_access``; the ``prs_table`` proof (``make formal``)
+       asserts that no valid entry holds channel 7
+   * - 41
+     - A ``MARKER_INTERVAL`` write below 4 was stored as 0, so every beat was
+       a marker and an ACTIVE link carried no flit, holding every transfer
+       with no timer to end it.
+     - low
+     - Such a write gets PSLVERR and changes nothing.
+     - ports unit testbench (refused writes); ``csr_access``; the
+       ``prs_table`` proof asserts the interval is never zero

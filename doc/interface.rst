@@ -461,8 +461,7 @@ mode it will bring the link up in.
 
 A NOP slot needs no entry. A slot whose entry is not valid, whose length is
 zero or whose length exceeds the payload is a protocol error. ``CHAN`` 7 names
-no channel. A valid entry with it is not refused, and the records of its slots
-are dropped without a protocol error, so firmware must not write it.
+no channel, so a write that would leave a valid entry with it is refused.
 
 Channels and credit
 -------------------
@@ -823,7 +822,10 @@ byte 1.
    * - write to the parser table while ``LINK_STATUS.STATE`` is not DOWN
      - yes
      - none
-   * - ``PRS_CTRL`` write with ``LEN_BASE`` over 58
+   * - ``PRS_CTRL`` write with ``LEN_BASE`` over 58, or with ``VALID`` set and ``CHAN`` 7
+     - yes
+     - none
+   * - ``MARKER_INTERVAL`` write of a value below 4
      - yes
      - none
    * - any other read or write
@@ -861,7 +863,7 @@ byte 1.
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
-     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the state went to DOWN from ACTIVE or from RECOVERY. A DOWN from DESKEW or CONFIG, also in a recovery, and a recovery restarted as a fresh start leave it clear), [2] ``LINK_UP`` (the link reached ACTIVE, also at the end of every recovery), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
+     - [0] ``PROTOCOL_ERROR``, [1] ``LINK_DOWN`` (the DOWN actions ran after the link had reached ACTIVE: a DOWN from ACTIVE or from any state of a recovery, or a recovery restarted as a fresh start. A bring-up that fails before ACTIVE leaves it clear), [2] ``LINK_UP`` (the link reached ACTIVE, also at the end of every recovery), [3] ``RECOVERY``, [4] ``TRAIN_TIMEOUT``
    * - 0x018
      - ``IRQ_ENABLE``
      - RW
@@ -881,7 +883,7 @@ byte 1.
    * - 0x028
      - ``MARKER_INTERVAL``
      - RW
-     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256. A value of 0 (any write below 4) is not refused and leaves no flit beats, so an ACTIVE link then carries markers only and no flit
+     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256. A write below 4 is refused
    * - 0x02C
      - ``CREDIT_INTERVAL``
      - RW

@@ -143,8 +143,9 @@ Register file
 -------------
 
 The register file is an APB4 completer with zero wait states. PREADY is high
-in every access phase, and PSLVERR is asserted for an unmapped address and for
-the refused table writes described below. The address and read data are
+in every access phase, and PSLVERR is asserted for an unmapped address, for
+the refused table writes described below and for a MARKER_INTERVAL write below
+4, which would leave no flit beat between markers. The address and read data are
 sampled in the setup phase. Byte strobes are honoured, so a partial write
 merges the strobed bytes into the current value. Writes to read-only
 registers other than the counters are ignored without an error. PPROT is not
@@ -178,7 +179,9 @@ firmware writes 1 to it. A cause in the same cycle as the clearing write wins.
    * - PROTOCOL_ERROR
      - ``prs_csr_evt.bad_slot``, ``bad_length``, ``vc_csr_evt.queue_overflow`` or ``credit_overflow``
    * - LINK_DOWN
-     - ``lan_csr_status.state`` changing from ACTIVE or RECOVERY to DOWN
+     - ``lan_csr_evt.down`` after the state last reached ACTIVE, which covers a
+       DOWN from ACTIVE or from a recovery and a recovery restarted as a fresh
+       start, but not a failed bring-up
    * - LINK_UP
      - ``lan_csr_status.state`` changing to ACTIVE from any other state
    * - RECOVERY
@@ -280,8 +283,9 @@ The 32 entries are indexed by {state, slot type} and reset to zero, so every
 entry starts invalid. The whole table is exported on ``csr_prs_table`` as
 flops. A table write is refused with PSLVERR, and changes nothing, while
 ``lan_csr_status.state`` is not DOWN. A PRS_CTRL write whose LEN_BASE (after
-merging the byte strobes) is over 58 is refused the same way. Table reads are
-always allowed.
+merging the byte strobes) is over 58, or that sets VALID with CHAN 7, is
+refused the same way. A slot of channel 7 would match no receive queue, so its
+credit would never come back. Table reads are always allowed.
 
 Firmware uses the calls in ``sw/ura_regs.h``, and the testbench has tasks of
 the same names and arguments. For example,

@@ -1191,6 +1191,7 @@ task automatic csr_check_read_write(int side);
         value[0] = 1'b0;
         value[3:2] = 2'($urandom_range(0, 2));
       end
+      if (addr == REG_MARKER_INTERVAL && value[9:2] == '0) value[9:2] = 8'($urandom_range(1, 255));
       csr_write(side, addr, value, 1'b0, "read-write register");
       csr_expect(side, addr, '1, value & mask, "read-write register after a write");
       if (addr == REG_IRQ_ENABLE) csr_expect_irq(side, 32'h0, value, "no status bits set");
@@ -1224,7 +1225,7 @@ task automatic csr_check_table(int side);
       1: value[13:8] = 6'(CSR_LEN_BASE_MAX);
       default: ;
     endcase
-    refused = int'(value[13:8]) > CSR_LEN_BASE_MAX;
+    refused = int'(value[13:8]) > CSR_LEN_BASE_MAX || (value[0] && value[3:1] == 3'd7);
     csr_write(side, csr_prs_addr(e, 0), value, refused, "PRS_CTRL");
     shadow[e][0] = refused ? 32'h0 : (value & CSR_PRS_CTRL_MASK);
     for (int w = 1; w < CSR_PRS_WORDS; w++) begin
@@ -1248,6 +1249,23 @@ task automatic csr_check_table(int side);
       csr_write(side, csr_prs_addr(e, w), 32'h0, 1'b0, "parser table word");
     end
   end
+endtask
+
+// A marker interval below four beats and a valid parser entry of channel 7
+// are refused and change nothing
+task automatic csr_check_refused(int side);
+  logic [31:0] previous;
+  csr_read(side, REG_MARKER_INTERVAL, previous);
+  for (int value = 0; value < 4; value++) begin
+    csr_write(side, REG_MARKER_INTERVAL, 32'(value) | ($urandom & 32'hFFFF_FC00), 1'b1,
+              "MARKER_INTERVAL below 4");
+  end
+  csr_expect(side, REG_MARKER_INTERVAL, '1, previous, "MARKER_INTERVAL after refused writes");
+  csr_read(side, csr_prs_addr(2, 0), previous);
+  csr_write(side, csr_prs_addr(2, 0), 32'h0000_140F, 1'b1, "PRS_CTRL of channel 7");
+  csr_expect(side, csr_prs_addr(2, 0), '1, previous, "PRS_CTRL after a refused write");
+  csr_write(side, csr_prs_addr(2, 0), 32'h0000_140E, 1'b0, "PRS_CTRL of channel 7, not valid");
+  csr_write(side, csr_prs_addr(2, 0), previous, 1'b0, "PRS_CTRL");
 endtask
 
 // Write-one-to-clear of IRQ_STATUS from a known set of bits, with irq following
@@ -1281,6 +1299,7 @@ task automatic test_csr_access();
     csr_check_unmapped(side);
     csr_check_read_write(side);
     csr_check_table(side);
+    csr_check_refused(side);
     csr_check_reset_values(side);
   end
 

@@ -70,6 +70,7 @@ module ura_prt_regs
   logic access;
   logic write_ok;
   logic table_refused;
+  logic marker_refused;
   logic [URA_APB_DATA_BITS-1:0] strobe_mask;
   logic [URA_APB_DATA_BITS-1:0] write_merged;
   logic [URA_APB_DATA_BITS-1:0] write_ones;
@@ -85,6 +86,7 @@ module ura_prt_regs
   logic [URA_IRQ_BITS-1:0] irq_enable_q;
   logic [URA_IRQ_BITS-1:0] irq_set;
   ura_link_state_e state_prev_q;
+  logic link_was_up_q;
 
   // Registered events
   ura_lan_evt_t lan_evt_q;
@@ -166,9 +168,19 @@ module ura_prt_regs
   assign write_merged = (read_data_q & ~strobe_mask) | (apb_pwdata & strobe_mask);
   assign write_ones = apb_pwdata & strobe_mask;
 
+  // A valid entry naming no channel is refused, because its records would
+  // match no receive queue and their credit would never come back
   assign table_refused = table_hit && apb_pwrite && ((lan_csr_status.state != URA_LINK_DOWN)
-      || (table_ctrl && (write_merged[URA_PRS_LEN_BASE_LSB+:6] > URA_PRS_LEN_BASE_MAX)));
-  assign apb_pslverr = access && (!(ctrl_hit || counter_hit || table_hit) || table_refused);
+      || (table_ctrl && (write_merged[URA_PRS_LEN_BASE_LSB+:6] > URA_PRS_LEN_BASE_MAX))
+      || (table_ctrl && write_merged[URA_PRS_VALID]
+      && (write_merged[URA_PRS_CHAN_LSB+:3] >= 3'(URA_NUM_CHAN))));
+
+  // An interval below four beats would leave no flit beat between markers
+  assign marker_refused = ctrl_hit && apb_pwrite
+      && (word_addr == WORD_BITS'(URA_REG_MARKER_INTERVAL >> 2)) && (write_merged[9:2] == '0);
+
+  assign apb_pslverr = access && (!(ctrl_hit || counter_hit || table_hit) || table_refused
+      || marker_refused);
   assign write_ok = access && apb_pwrite && !apb_pslverr;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -291,12 +303,24 @@ module ura_prt_regs
   always_comb begin
     irq_set = '0;
     irq_set[URA_IRQ_PROTOCOL_ERROR] = prt_lan_fatal;
-    irq_set[URA_IRQ_LINK_DOWN] = (lan_csr_status.state == URA_LINK_DOWN)
-        && ((state_prev_q == URA_LINK_ACTIVE) || (state_prev_q == URA_LINK_RECOVERY));
+    irq_set[URA_IRQ_LINK_DOWN] = lan_evt_q.down && link_was_up_q;
     irq_set[URA_IRQ_LINK_UP] = (lan_csr_status.state == URA_LINK_ACTIVE)
         && (state_prev_q != URA_LINK_ACTIVE);
     irq_set[URA_IRQ_RECOVERY] = lan_evt_q.recovery;
     irq_set[URA_IRQ_TRAIN_TIMEOUT] = lan_evt_q.train_timeout;
+  end
+
+  // The DOWN actions also run when a recovery restarts as a fresh start or
+  // ends in DOWN from DESKEW or CONFIG, so LINK_DOWN follows the DOWN event
+  // of a link that reached ACTIVE since the last one, not the state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_was_up_q <= 1'b0;
+    end else if (lan_evt_q.down) begin
+      link_was_up_q <= 1'b0;
+    end else if (irq_set[URA_IRQ_LINK_UP]) begin
+      link_was_up_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -383,9 +407,9 @@ module ura_prt_regs
       .csr_prs_table(csr_prs_table)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */  // link-up and link-down come from the state, not the events
+  /* verilator lint_off UNUSEDSIGNAL */  // link-up comes from the state, not the event
   logic unused_evt;
-  assign unused_evt = lan_evt_q.trained ^ lan_evt_q.down;
+  assign unused_evt = lan_evt_q.trained;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

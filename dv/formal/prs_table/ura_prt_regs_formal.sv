@@ -1,8 +1,9 @@
 // Parser table writes only while the link is DOWN
 //
 // Every register file input is free. A cycle whose link state is not DOWN
-// must leave the table as it was, a table write in it must get PSLVERR, and
-// no entry ever holds a length base over one payload.
+// must leave the table as it was, a table write in it must get PSLVERR, no
+// entry ever holds a length base over one payload or a valid channel 7, and
+// the marker interval is never zero.
 module ura_prt_regs_formal
   import ura_pkg::*;
   import ura_ports_pkg::*;
@@ -100,7 +101,9 @@ module ura_prt_regs_formal
     assert (!(table_write && link_up) || apb_pslverr);
     for (int entry = 0; entry < URA_PRS_ENTRIES; entry++) begin
       assert (csr_prs_table[entry].len_base <= URA_PRS_LEN_BASE_MAX);
+      assert (!csr_prs_table[entry].valid || (csr_prs_table[entry].chan < URA_NUM_CHAN));
     end
+    assert (csr_all_cfg.marker_interval != '0);
   end
 
 endmodule

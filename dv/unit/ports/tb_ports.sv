@@ -20,6 +20,7 @@ module tb_ports;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h014;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h018;
   localparam logic [11:0] REG_VC_WEIGHT = 12'h01C;
+  localparam logic [11:0] REG_MARKER_INTERVAL = 12'h028;
   localparam logic [11:0] REG_TRAIN_TIMEOUT = 12'h034;
   localparam logic [11:0] REG_COUNTERS = 12'h040;
   localparam logic [11:0] REG_PRS = 12'h800;
@@ -1105,6 +1106,7 @@ module tb_ports;
   logic [31:0] model_prs[32][9];
   logic [31:0] model_count[NUM_COUNTERS];
   logic [4:0] model_irq_status;
+  bit model_was_up;
   int unsigned model_up_pulses;
   int unsigned model_down_pulses;
   int unsigned model_fatal_pulses;
@@ -1141,6 +1143,7 @@ module tb_ports;
     foreach (model_prs[i, j]) model_prs[i][j] = '0;
     foreach (model_count[i]) model_count[i] = '0;
     model_irq_status = '0;
+    model_was_up = 1'b0;
     model_state = URA_LINK_DOWN;
   endtask
 
@@ -1198,7 +1201,7 @@ module tb_ports;
       if (model_state != URA_LINK_DOWN) begin
         err = 1'b1;
       end else if ((addr % 64) == 0) begin
-        if (merged[13:8] > 6'd58) begin
+        if (merged[13:8] > 6'd58 || (merged[0] && merged[3:1] == 3'd7)) begin
           err = 1'b1;
         end else begin
           model_prs[(int'(addr)-int'(REG_PRS))/64][0] = merged & 32'h1FF7_3F1F;
@@ -1208,6 +1211,8 @@ module tb_ports;
       end
     end else if (addr >= REG_COUNTERS) begin
       model_count[word-16] = '0;
+    end else if (word == 10 && merged[9:2] == 8'd0) begin
+      err = 1'b1;
     end else if (word == 5) begin
       model_irq_status = model_irq_status & ~(wdata[4:0] & mask[4:0]);
     end else if (word == 1) begin
@@ -1322,15 +1327,25 @@ module tb_ports;
 
   task automatic set_state(input ura_link_state_e state);
     @(negedge clk);
-    if (state == URA_LINK_DOWN &&
-        (model_state == URA_LINK_ACTIVE || model_state == URA_LINK_RECOVERY)) begin
-      model_irq_status[1] = 1'b1;
-    end
     if (state == URA_LINK_ACTIVE && model_state != URA_LINK_ACTIVE) begin
       model_irq_status[2] = 1'b1;
+      model_was_up = 1'b1;
     end
     model_state = state;
     lan_csr_status.state = state;
+  endtask
+
+  // The DOWN event alone, as the lanes unit gives it when the link goes DOWN
+  // or a recovery restarts as a fresh start
+  task automatic pulse_down_event();
+    @(negedge clk);
+    lan_csr_evt = '0;
+    lan_csr_evt.down = 1'b1;
+    if (model_was_up) model_irq_status[1] = 1'b1;
+    model_was_up = 1'b0;
+    @(negedge clk);
+    lan_csr_evt = '0;
+    repeat (3) @(negedge clk);
   endtask
 
   task automatic pulse_events(input int unsigned cycles);
@@ -1379,6 +1394,8 @@ module tb_ports;
       end
       if (lan_csr_evt.recovery) model_irq_status[3] = 1'b1;
       if (lan_csr_evt.train_timeout) model_irq_status[4] = 1'b1;
+      if (lan_csr_evt.down && model_was_up) model_irq_status[1] = 1'b1;
+      if (lan_csr_evt.down) model_was_up = 1'b0;
     end
     @(negedge clk);
     lan_csr_evt = '0;
@@ -1863,7 +1880,12 @@ module tb_ports;
       pulse_events(1 + $urandom % 4);
       if (chance(50)) begin
         set_state(chance(50) ? URA_LINK_ACTIVE : URA_LINK_RECOVERY);
-        set_state(chance(70) ? URA_LINK_DOWN : URA_LINK_TRAIN);
+        if (chance(70)) begin
+          set_state(URA_LINK_DOWN);
+          pulse_down_event();
+        end else begin
+          set_state(URA_LINK_TRAIN);
+        end
       end
       repeat (2) @(negedge clk);
       reg_read_check(REG_IRQ_STATUS);
@@ -1876,6 +1898,56 @@ module tb_ports;
     reg_read_check(REG_IRQ_STATUS);
     check(!irq, "irq low after every status bit is cleared");
     set_state(URA_LINK_DOWN);
+  endtask
+
+  // LINK_DOWN follows the DOWN event of a link that reached ACTIVE: a restart
+  // in a recovery sets it, a failed bring-up does not
+  task automatic test_link_down_irq();
+    reg_write(REG_IRQ_STATUS, '1);
+    set_state(URA_LINK_TRAIN);
+    set_state(URA_LINK_DOWN);
+    pulse_down_event();
+    reg_read_check(REG_IRQ_STATUS);
+    check(!model_irq_status[1], "no LINK_DOWN after a failed bring-up");
+    set_state(URA_LINK_TRAIN);
+    set_state(URA_LINK_CONFIG);
+    set_state(URA_LINK_ACTIVE);
+    set_state(URA_LINK_RECOVERY);
+    set_state(URA_LINK_CONFIG);
+    pulse_down_event();
+    reg_read_check(REG_IRQ_STATUS);
+    check(model_irq_status[1], "LINK_DOWN after a fresh-start restart in a recovery");
+    reg_write(REG_IRQ_STATUS, '1);
+    pulse_down_event();
+    reg_read_check(REG_IRQ_STATUS);
+    set_state(URA_LINK_ACTIVE);
+    set_state(URA_LINK_RECOVERY);
+    set_state(URA_LINK_DESKEW);
+    set_state(URA_LINK_DOWN);
+    pulse_down_event();
+    reg_read_check(REG_IRQ_STATUS);
+    check(model_irq_status[1], "LINK_DOWN after DOWN from DESKEW in a recovery");
+    reg_write(REG_IRQ_STATUS, '1);
+    reg_read_check(REG_IRQ_STATUS);
+    check_outputs();
+  endtask
+
+  // MARKER_INTERVAL below four and a valid parser entry of channel 7 are refused
+  task automatic test_refused_writes();
+    set_state(URA_LINK_DOWN);
+    for (int value = 0; value < 8; value++) reg_write(REG_MARKER_INTERVAL, 32'(value));
+    reg_write(REG_MARKER_INTERVAL, 32'h0000_0300, 4'b0010);
+    reg_write(REG_MARKER_INTERVAL, 32'h0000_0000, 4'b0010);
+    reg_write(REG_MARKER_INTERVAL, 32'd256);
+    reg_read_check(REG_MARKER_INTERVAL);
+    for (int chan = 0; chan < 8; chan++) begin
+      reg_write(REG_PRS + 12'(3 * 64), {19'd0, 6'd20, 3'd0, 3'(chan), 1'b1});
+      reg_write(REG_PRS + 12'(3 * 64), {19'd0, 6'd20, 3'd0, 3'(chan), 1'b0});
+      reg_read_check(REG_PRS + 12'(3 * 64));
+    end
+    reg_write(REG_PRS + 12'(3 * 64), 32'h0000_0001, 4'b0001);
+    reg_write(REG_PRS + 12'(3 * 64), 32'h0000_0000);
+    check_outputs();
   endtask
 
   // An AR and an AW waiting across a link-down are issued later and their responses dropped
@@ -2062,6 +2134,8 @@ module tb_ports;
     test_firmware_calls();
     test_register_random(600);
     test_irq();
+    test_link_down_irq();
+    test_refused_writes();
     test_counter_clear_race();
 
     // AXI paths
