@@ -688,7 +688,9 @@ outstanding beyond the peer's E, and none on a side that has not.
 The following cases are settled as well:
 
 * ``ACK_TIMEOUT`` or ``NAK_TIMEOUT`` set to 0 turns that timer off, and
-  ``TRAIN_TIMEOUT`` set to 0 turns off the training timeout. A receiver that
+  ``TRAIN_TIMEOUT`` set to 0 turns off the training timeout. With both retry
+  timers off a lost NAK is never repeated, the sender's window fills and the
+  link stalls, so firmware keeps at least one of them running. A receiver that
   locks no lane at all never gives up on its own, so with the timeout off a
   side whose receive lanes are all dead stays in TRAIN or RECOVERY, holding
   the AXI requests it has accepted, until firmware requests link-down.
