@@ -12,6 +12,7 @@ type
   dist_t: 0..SEQ_SIZE-1;
   ack_t: 0..ACK_SIZE-1;
   data_t: 0..DATA_SIZE-1;
+  queue_t: 0..3;
   kind_t: enum { NUL, DATA, NAK };
 
   -- One flit on a link register between t3 and the far r4
@@ -36,9 +37,24 @@ var
   a_count: data_t;
   a_replay_active: boolean;
   a_read_seq: seq_t;
-  a_held_valid: boolean;
   a_ram: array [0..ACK_SIZE-1] of stored_t;
+
+  -- Request register in front of the RAM pins. The RTL keeps the index
+  -- seq mod 4, and we keep the whole seq so that a read can be checked.
+  a_req_en: boolean;
+  a_req_write: boolean;
+  a_req_seq: seq_t;
+  a_req_data: data_t;
+
+  -- Read in flight, RAM output and skid register
+  a_read_live: boolean;
+  a_out_valid: boolean;
   a_ram_out: stored_t;
+  a_skid_valid: boolean;
+  a_skid: stored_t;
+
+  -- Sequence number the next replayed flit must carry
+  a_replay_seq: seq_t;
 
   -- Receiver B
   b_expected: seq_t;
@@ -61,15 +77,34 @@ begin
   return (a + 1) % SEQ_SIZE;
 end;
 
+function replay_queued(): queue_t;
+var
+  queued: queue_t;
+begin
+  queued := 0;
+  if a_out_valid then queued := queued + 1; end;
+  if a_skid_valid then queued := queued + 1; end;
+  if a_read_live then queued := queued + 1; end;
+  return queued;
+end;
+
 startstate "after DOWN"
   a_next := 0;
   a_oldest := 0;
   a_count := 0;
   a_replay_active := false;
   undefine a_read_seq;
-  a_held_valid := false;
   undefine a_ram;
+  a_req_en := false;
+  a_req_write := false;
+  undefine a_req_seq;
+  undefine a_req_data;
+  a_read_live := false;
+  a_out_valid := false;
   undefine a_ram_out;
+  a_skid_valid := false;
+  undefine a_skid;
+  undefine a_replay_seq;
   b_expected := 0;
   b_delivered := 0;
   b_nak_mode := false;
@@ -96,12 +131,21 @@ rule "clock"
 ==>
 var
   a_unacked: dist_t;
+  a_held: boolean;
+  a_flit: stored_t;
+  a_send_replay: boolean;
   a_take: boolean;
-  a_consume: boolean;
-  a_read: boolean;
   a_start: boolean;
   a_start_seq: seq_t;
   a_stop: boolean;
+  a_flush: boolean;
+  a_queued: queue_t;
+  a_room: boolean;
+  a_start_read: boolean;
+  a_next_read: boolean;
+  a_read: boolean;
+  a_end: boolean;
+  a_skid_load: boolean;
   a_oldest_next: seq_t;
   a_step: dist_t;
   a_tx: flit_t;
@@ -114,16 +158,25 @@ begin
 
   ---------------------------------------------------------------- A, t3
   a_unacked := dist(a_next, a_oldest);
-  a_consume := a_ready & a_held_valid;
-  a_take := a_ready & !a_held_valid & fmt_valid & a_unacked < WINDOW & !a_replay_active;
+  a_held := a_out_valid | a_skid_valid;
+  undefine a_flit;
+  if a_skid_valid then
+    a_flit := a_skid;
+  elsif a_out_valid then
+    a_flit := a_ram_out;
+  end;
+  a_send_replay := a_ready & a_held;
+  a_take := a_ready & fmt_valid & a_unacked < WINDOW & !a_replay_active;
+  assert !(a_send_replay & a_take) "replay flit and new flit in one slot";
+
   undefine a_tx;
   a_tx.valid := a_ready;
   if a_ready then
     a_tx.ok := true;
-    if a_consume then
+    if a_send_replay then
       a_tx.kind := DATA;
-      a_tx.seq := a_ram_out.seq;
-      a_tx.data := a_ram_out.data;
+      a_tx.seq := a_flit.seq;
+      a_tx.data := a_flit.data;
     elsif a_take then
       a_tx.kind := DATA;
       a_tx.seq := a_next;
@@ -158,10 +211,26 @@ begin
     a_start_seq := a_oldest;
   end;
 
-  -- Replay read, one cycle ahead of the flit slot that sends it
-  a_read := a_replay_active & !a_start & !a_stop & a_read_seq != a_next &
-            (!a_held_valid | a_consume);
+  -- Replay reads. A read is issued while at most one flit would be left
+  -- waiting after this cycle, and the first read of a replay goes with its
+  -- start unless that cycle writes new flit N.
+  a_flush := a_start | a_stop;
+  a_queued := replay_queued();
+  if a_send_replay then
+    a_room := a_queued <= 2;
+  else
+    a_room := a_queued <= 1;
+  end;
+  a_start_read := a_start & !a_take;
+  a_next_read := a_replay_active & !a_flush & a_read_seq != a_next & a_room;
+  a_read := a_start_read | a_next_read;
+  a_end := a_send_replay & a_read_seq = a_next & a_queued = 1;
   assert !(a_read & a_take) "replay buffer read and written in one cycle";
+
+  if a_send_replay then
+    assert a_flit.seq = a_replay_seq "replayed flit lost or repeated";
+    a_replay_seq := seq_inc(a_replay_seq);
+  end;
 
   ---------------------------------------------------------------- B, r4
   b_accept := false;
@@ -214,9 +283,61 @@ begin
     b_nak_pending := true;
   end;
 
+  -- Skid register, loaded from the RAM output before a read lands on it
+  a_skid_load := a_read_live & a_out_valid & !(a_send_replay & !a_skid_valid);
+  if a_skid_load then
+    a_skid := a_ram_out;
+  end;
+
+  -- RAM access of the request register
+  if a_req_en then
+    if a_req_write then
+      assert !a_out_valid "replay buffer written under a held flit";
+      a_ram[a_req_seq % ACK_SIZE].seq := a_req_seq;
+      a_ram[a_req_seq % ACK_SIZE].data := a_req_data;
+    else
+      a_ram_out := a_ram[a_req_seq % ACK_SIZE];
+      assert a_ram_out.seq = a_req_seq "replay buffer entry overwritten";
+    end;
+  end;
+
+  -- Next request
+  a_req_en := a_take | a_read;
+  a_req_write := a_take;
+  undefine a_req_seq;
+  undefine a_req_data;
   if a_take then
-    a_ram[a_next % ACK_SIZE].seq := a_next;
-    a_ram[a_next % ACK_SIZE].data := a_count;
+    a_req_seq := a_next;
+    a_req_data := a_count;
+  elsif a_start_read then
+    a_req_seq := a_start_seq;
+  elsif a_next_read then
+    a_req_seq := a_read_seq;
+  end;
+
+  -- Flits in flight and waiting
+  if a_flush then
+    a_read_live := a_start_read;
+    a_out_valid := false;
+    a_skid_valid := false;
+  else
+    if a_read_live then
+      a_out_valid := true;
+      a_skid_valid := a_skid_load;
+    elsif a_send_replay then
+      a_out_valid := a_skid_valid;
+      a_skid_valid := false;
+    end;
+    a_read_live := a_next_read;
+  end;
+  if !a_out_valid then
+    undefine a_ram_out;
+  end;
+  if !a_skid_valid then
+    undefine a_skid;
+  end;
+
+  if a_take then
     a_next := seq_inc(a_next);
     a_count := (a_count + 1) % DATA_SIZE;
   end;
@@ -224,29 +345,14 @@ begin
 
   if a_start then
     a_replay_active := true;
-    a_read_seq := a_start_seq;
-    a_held_valid := false;
-    undefine a_ram_out;
-  elsif a_stop then
+    a_read_seq := a_start_read ? seq_inc(a_start_seq) : a_start_seq;
+    a_replay_seq := a_start_seq;
+  elsif a_stop | a_end then
     a_replay_active := false;
     undefine a_read_seq;
-    a_held_valid := false;
-    undefine a_ram_out;
-  elsif a_read then
-    a_ram_out := a_ram[a_read_seq % ACK_SIZE];
-    assert a_ram_out.seq = a_read_seq "replay buffer entry overwritten";
+    undefine a_replay_seq;
+  elsif a_next_read then
     a_read_seq := seq_inc(a_read_seq);
-    a_held_valid := true;
-  elsif a_consume then
-    a_held_valid := false;
-    undefine a_ram_out;
-    if a_read_seq = a_next then
-      a_replay_active := false;
-      undefine a_read_seq;
-    end;
-  elsif a_replay_active & !a_held_valid & a_read_seq = a_next then
-    a_replay_active := false;
-    undefine a_read_seq;
   end;
 
   for i := LINK_DELAY to 2 by -1 do
@@ -274,8 +380,24 @@ invariant "window limit"
 invariant "receiver inside the window"
   dist(b_expected, a_oldest) <= dist(a_next, a_oldest);
 
-invariant "held flit is the one before the read pointer"
-  !a_held_valid | (a_replay_active & seq_inc(a_ram_out.seq) = a_read_seq);
+invariant "read in flight matches the request register"
+  a_read_live = (a_req_en & !a_req_write);
+
+invariant "skid register holds a flit only behind the RAM output"
+  !a_skid_valid | (a_out_valid & !a_read_live);
+
+invariant "replay flits only during a replay"
+  !(a_out_valid | a_read_live) | a_replay_active;
+
+invariant "replay never stuck with nothing to send"
+  !a_replay_active | replay_queued() > 0 | a_read_seq != a_next;
+
+invariant "replay flits in sequence behind the read pointer"
+  !a_replay_active |
+  (dist(a_read_seq, a_replay_seq) = replay_queued() &
+   (!a_skid_valid | a_skid.seq = a_replay_seq) &
+   (!a_out_valid | a_ram_out.seq = (a_skid_valid ? seq_inc(a_replay_seq) : a_replay_seq)) &
+   (!a_read_live | seq_inc(a_req_seq) = a_read_seq));
 
 liveness "delivery stays reachable"
   b_progress;
