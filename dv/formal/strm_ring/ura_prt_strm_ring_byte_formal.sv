@@ -1,9 +1,4 @@
-// One tracked ring position of the stream byte ring at its built size
-//
-// The solver picks a ring position once, and the harness keeps the byte last
-// written there. A read that covers the position must return that byte in
-// the lane the read pointer gives. Because the position is symbolic, this
-// covers every position, and the ring needs no user rule for it.
+// Stream byte ring at its built size, one tracked position
 module ura_prt_strm_ring_byte_formal
   import ura_prt_strm_pkg::*;
 #(
@@ -57,7 +52,8 @@ module ura_prt_strm_ring_byte_formal
     end
   end
 
-  // Byte last written at the position
+  // Byte last written at the position. Pointers and counts are free in every
+  // cycle, because a memory's contract needs no rule from its user.
   logic [PTR_BITS-1:0] write_offset;
   logic [PTR_BITS-1:0] read_offset;
   logic written;
