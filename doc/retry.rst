@@ -301,16 +301,45 @@ Pipeline model
 One rule is one clock. Its parameters are the inputs of that cycle: lane
 ready on both sides, a formatter flit, parser room, a corrupted flit on either
 link, and either timer expiring. The model holds the transmit multiplexer with
-its priorities, the replay buffer with its one-cycle read latency and held
-output, the receive accept with NAK mode, and the ACK and NAK updates of O and
-the replay pointer, with two link registers between t3 and the far r4. It
-checks delivery order and exactly-once, that the buffer is never read and
-written in one cycle, that a replayed entry was not overwritten, that the held
-flit is the one just before R, and that a gap only follows an earlier drop (so
-the transmitter never skips a flit). The same liveness property is checked.
+its priorities, the receive accept with NAK mode, and the ACK and NAK updates
+of O and the replay pointer, with two link registers between t3 and the far
+r4. The replay buffer sits behind its request register as in the RTL. A write
+or read reaches the RAM one cycle after it is decided, and read data appears
+at the RAM output one cycle after that. Replay flits wait at the RAM output
+and in the skid register, and a new read is issued only while at most one
+flit would be left waiting. The first read of a replay is decided in the
+cycle of its start, unless that cycle takes new flit N.
+
+The ACK and NAK timers may expire in any cycle their condition allows, as in
+the message model, which includes cycles where the RTL's timers would not.
+
+The model checks delivery order and exactly-once, and that a gap only follows
+an earlier drop (so the transmitter never skips a flit). For the replay
+buffer it checks that a read and a write are never decided in one cycle, that
+every read returns the entry it names, and that no write reaches the RAM
+while its output holds an unsent flit, so the design does not depend on what
+the macro's output does during a write. Every replayed flit must carry the
+number after the previous one of its replay, starting from the replay's
+start, so a stall or a restart that lost or repeated a flit fails at once.
+Invariants tie the flits waiting and in flight to the read pointer (they are
+the ones just below it, the oldest in the skid register) and state that a
+running replay always has a flit in flight or one still to read. The same
+liveness property is checked.
+
+As a check of the model, altered copies were run. With the skid register
+loaded also when the flit at the RAM output leaves in the same cycle, the
+invariant on the replay flits' order failed after 1,718 states. With a read
+issued while two flits already wait, the skid register invariant failed after
+5,414 states. An added invariant that the skid register stays empty failed
+after 1,716 states, and an added assertion that no replay starts in a cycle
+that takes new flit N failed after 25, so both cases are reached.
 
 Results
 ~~~~~~~
+
+The figures come from one run of ``make model RUMUR="rumur --threads 2"``
+with rumur 2025.02.02, on a shared and loaded 8-core machine, so the times
+are longer than the models need alone.
 
 .. list-table::
    :header-rows: 1
@@ -323,12 +352,12 @@ Results
    * - ``rty_link``
      - 5,302,370
      - 56,470,092
-     - 110 s
+     - 178 s
      - no error
    * - ``rty_pipe``
-     - 259,278
-     - 28,926,944
-     - 98 s
+     - 287,778
+     - 31,947,808
+     - 414 s
      - no error
 
 The models leave out the credit block (its counts are absolute, so loss and
@@ -336,10 +365,8 @@ repetition do no harm), data in the B to A direction beyond the ACK field, NAK
 flits from A's own receiver (so A's NAK-over-replay priority is covered only
 by the unit testbench), corruption of CONFIG, which training and lanes
 protect, and more than two link events per run. The pipeline model has no
-recovery, and its link is two registers deep where the real round trip is
-longer. It reads the replay buffer in one cycle and has no request register
-and no skid register. Those, and the two rules of the single port, are covered
-by the formal proof and the unit testbench instead.
+recovery and no link DOWN, which clears the request register and the waiting
+flits, and its link is two registers deep where the real round trip is longer.
 
 Findings
 ~~~~~~~~
