@@ -782,12 +782,12 @@ A few rules are proved with SymbiYosys rather than sampled by tests. Each
 proof has its own folder ``dv/formal/<name>`` with a small harness and a
 ``<name>.sby`` file whose paths are relative to that folder. ``make formal``
 runs ``dv/formal/run.py``, which starts one ``sby`` process per task of every
-``dv/formal/*/*.sby``, from the folder of the file, two at a time by default
-(``--jobs``). The work folders go to ``build/formal``, and a task's folder is
-removed before it runs, so a status left by an earlier run is never read. The
-runner prints one line per task with its status, mode, depth, engine, wall
-time and CPU time (the time of the ``sby`` process and every solver below
-it), then the totals. It fails unless every task ends in PASS with a zero
+``dv/formal/*/*.sby``, from the folder of the file, as many at a time as the
+machine has cores unless ``--jobs`` says otherwise. The work folders go to
+``build/formal``, and a task's folder is removed before it runs, so a status
+left by an earlier run is never read. The runner prints one line per task
+with its status, mode, depth, engine, wall time and CPU time (the time of the
+``sby`` process and every solver below it), then the totals. It fails unless every task ends in PASS with a zero
 return code. A missing ``sby`` or ``yosys``, an ``sby`` error or crash, a
 missing status file, a time-out (one hour per task) and an UNKNOWN status all
 count as failures. CI runs ``make formal`` after the tests.
@@ -805,7 +805,7 @@ The same rules are written as concurrent assertions in the bound checkers
 
 Every task runs a single engine, so its result does not depend on which
 solver finishes first, and no task reads another task's folder, so the order
-of the tasks does not matter either. Twelve of the thirteen tasks close by
+of the tasks does not matter either. Fourteen of the fifteen tasks close by
 k-induction, and the retry ``reach`` task is a cover run.
 
 The parser FIFO, stream ring and M25 scripts map the storage arrays to flops
@@ -816,61 +816,125 @@ and of ``strm_ring_chunk16`` from over a minute to 5 seconds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 30 30 24
+   :widths: 18 46 36
 
    * - task
      - proves
      - leaves out
-     - method
    * - ``fifo_depth2``, ``fifo_depth5``, ``fifo_depth8``
      - ``ura_fifo`` at depths 2, 5 and 8 with 8-bit data: order, no loss,
        no duplicate, data intact, count, ready and valid
      - other depths and widths, liveness
-     - induction, depth 2
    * - ``prs_fifo``
      - ``ura_prs_fifo`` as built (eight 465-bit entries): the same, with two
        pops a cycle, the head credit flag taken ahead, the presence flags and
        the strip selects
      - the framer's pop rule, which is assumed
-     - induction, depth 1
+   * - ``strm_ring_chunk128``, ``strm_ring_out128``
+     - ``ura_prt_strm_ring`` as built (128 bytes) in the chunker's and the
+       output path's shape: a read returns, in every lane, the byte last
+       written at the ring position that lane reads
+     - the users' pointers and their rule
    * - ``strm_ring_chunk16``, ``strm_ring_out16``
-     - ``ura_prt_strm_ring`` as a 16-byte ring of the chunker's and the
-       output path's shape: every byte is read back where and as written
-     - the built 128-byte ring, the users' pointer rule
-     - induction, depth 1
+     - ``ura_prt_strm_ring`` as a 16-byte ring of the same two shapes under
+       a model user: every byte is read back in order, once and intact
+     - the built size, the real users' pointer rule
    * - ``prs_table``
      - ``ura_prt_regs`` as built: no table change outside DOWN, PSLVERR for
        such a write, ``LEN_BASE`` at most 58
      - the link state itself, the parser's copy of the table
-     - induction, depth 1
    * - ``prs_m25``
      - ``ura_prs`` as built against its M25 copy: equal state and outputs in
        every cycle, and the framer invariants
      - inputs the lanes unit never gives (see Mutant M25)
-     - induction, depth 1
    * - ``rty_link_prove``, ``rty_link_progress``, ``rty_link_reach``
      - two ``ura_rty`` units back to back (see Formal proofs of retry and
        credits)
      - as listed there
-     - induction, depth 4 and depth 22; cover, depth 20
    * - ``vc_credit_credit``
      - two ``ura_vc`` units, credit conservation (same section)
      - as listed there
-     - induction, depth 2
    * - ``vc_credit_service``
      - response service under the weighted round robin (same section)
      - as listed there
-     - induction, depth 4
 
-``make formal`` passed all thirteen tasks in one run in 7.6 minutes of wall
-time and 12.6 minutes of CPU time, with two tasks at a time on a shared,
-loaded 8-core machine. The ``prs_m25`` miter took 7.5 minutes of that wall
-time and 7.1 minutes of CPU time, ``vc_credit_credit`` 3 minutes and
-``prs_fifo`` 1 minute of CPU time, and every other task less than half a
-minute. Because the miter is the longest task, more jobs than two shorten the
-wall time only down to about its length. The runner prints the CPU time of
-every task, and it varies with the load of the machine (the miter took 6.2
-minutes of CPU time in an earlier run of the same files).
+The table below is one run of ``make formal``, which passed all fifteen tasks
+in 417 seconds of wall time and 930 seconds of CPU time. It ran eight tasks
+at a time on a shared 8-core machine that was also running synthesis, layout
+and simulation builds, with a load average near 20. The ``prs_m25`` miter is
+the longest task, so more jobs shorten the wall time only down to about its
+length. CPU time varies with the load of the machine. The miter took 5.7
+minutes of CPU time here, and 6.2 and 7.1 minutes in earlier runs of the same
+files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - method
+     - wall
+     - CPU
+   * - ``fifo_depth2``, ``fifo_depth5``, ``fifo_depth8``
+     - smtbmc bitwuzla
+     - induction, depth 2
+     - 2 to 3 s each
+     - 1 s each
+   * - ``prs_fifo``
+     - smtbmc bitwuzla
+     - induction, depth 1
+     - 92 s
+     - 54 s
+   * - ``strm_ring_chunk128``
+     - smtbmc bitwuzla
+     - induction, depth 1
+     - 116 s
+     - 79 s
+   * - ``strm_ring_out128``
+     - smtbmc bitwuzla
+     - induction, depth 1
+     - 101 s
+     - 62 s
+   * - ``strm_ring_chunk16``, ``strm_ring_out16``
+     - smtbmc bitwuzla
+     - induction, depth 1
+     - 6 to 7 s each
+     - 3 s each
+   * - ``prs_table``
+     - smtbmc bitwuzla
+     - induction, depth 1
+     - 33 s
+     - 16 s
+   * - ``prs_m25``
+     - smtbmc bitwuzla
+     - induction, depth 1
+     - 417 s
+     - 339 s
+   * - ``rty_link_prove``
+     - smtbmc yices
+     - induction, depth 4
+     - 24 s
+     - 12 s
+   * - ``rty_link_progress``
+     - smtbmc yices
+     - induction, depth 22
+     - 28 s
+     - 16 s
+   * - ``rty_link_reach``
+     - smtbmc yices
+     - cover, depth 20
+     - 10 s
+     - 5 s
+   * - ``vc_credit_credit``
+     - smtbmc bitwuzla
+     - induction, depth 2
+     - 227 s
+     - 166 s
+   * - ``vc_credit_service``
+     - smtbmc bitwuzla
+     - induction, depth 4
+     - 231 s
+     - 170 s
 
 FIFOs
 ~~~~~
@@ -896,21 +960,44 @@ pop count is assumed to follow the framer's rule (at most two, and never more
 than the count). That rule is not proved here. It is checked in simulation by
 ``ura_prs_checker``.
 
-The stream byte ring keeps no pointers, so its harness plays the user. It
-writes up to ``WRITE_BYTES`` bytes at a write pointer and reads up to
-``READ_BYTES`` bytes from a read pointer, and it never writes over a byte that
-has not been read. The tags are single bytes. The ring is built with 128
-bytes, written 72 and read 57 bytes at a time in the chunker and written 57
-and read 64 in the output path. The proof runs on a 16-byte ring of the same shape, set by the ``BUF_BYTES``
-parameter, written 9 and read 7 bytes at a time (``chunk16``) or written 7
-and read 8 (``out16``). With the storage mapped to flops, a 64-byte ring
-written 9 and read 7 bytes at a time closed by induction in 35 seconds, while
-the induction step at the built size of the chunker (128 bytes, written 72
-and read 57) was stopped undecided after 6.5 minutes. Neither is part of
-``make formal``, which keeps the 16-byte shapes. Whether the chunker and the
-output path keep the user rule is not proved. ``ura_strm_ring_checker``
-checks in simulation that every byte read back is the byte last written at
-its ring position.
+The stream byte ring is built with 128 bytes, written 72 and read 57 bytes at
+a time in the chunker and written 57 and read 64 in the output path. It keeps
+no pointers, so its harnesses drive the pointers themselves. Two proofs cover
+it.
+
+The built-size proof (``ura_prt_strm_ring_byte_formal``, tasks ``chunk128``
+and ``out128``) tracks one byte. The solver picks a ring position in the
+first cycle and keeps it, and the harness holds the byte last written there.
+Pointers, counts and data are free in every cycle, with no rule on how they
+move. Whenever a read covers the tracked position, the lane that the read
+pointer gives for it must carry the held byte. Because the position and the
+byte are both free, this covers every position and every value, so the ring
+behaves as a byte memory written and read in rotated windows. The harness
+also asserts that the ring byte at the position equals the held byte, and with
+that the step closes at depth 1. The earlier form of the proof, with two
+tagged bytes and the user's fill level, was stopped undecided after 6.5
+minutes at this size. A second harness that kept all 128 bytes beside the
+ring and compared them position by position also closed at depth 1 in the
+chunker's shape, but took 143 seconds of CPU time against 104 for the tracked
+byte in the same conditions, so it was not kept.
+
+The small-ring proof (``ura_prt_strm_ring_formal``, tasks ``chunk16`` and
+``out16``) adds a model user on a 16-byte ring, set by the ``BUF_BYTES``
+parameter, written 9 and read 7 bytes at a time or written 7 and read 8. The
+user writes at a write pointer and reads from a read pointer, and it never
+writes over a byte that has not been read. Two tagged bytes must come out in
+order, once each and intact, as in the FIFO proofs. This shows that plain byte
+pointers over the ring give a byte FIFO. At 128 bytes only the ring itself is
+proved, and the FIFO order there rests on the 16-byte proof and on the
+pointers being plain byte counts whatever the ring's size.
+
+As a check of the built-size harness, two altered copies of the ring were run
+as bounded proofs in the chunker's shape. A copy whose read lane 40 reads the
+position of lane 41 failed at step 2. A copy that writes one byte past the
+count failed at step 3. The copies are not kept. Whether the chunker and the
+output path keep the user rule is not proved. ``ura_strm_ring_checker`` checks
+in simulation that every byte read back is the byte last written at its ring
+position.
 
 The common FIFO runs with 8-bit data. It never looks at its data, so the
 width does not change the control that the proof covers. Liveness is left
@@ -1269,8 +1356,7 @@ counter on each side.
        whenever A holds one that B has not accepted, and a formatter offer is
        taken within 20 cycles
 
-The safety task (``prove``) is a k-induction of depth 4 and passes in about
-10 seconds. The ``reach`` task (cover, depth 20) shows that the proof is not
+The safety task (``prove``) is a k-induction of depth 4. The ``reach`` task (cover, depth 20) shows that the proof is not
 vacuous: a bad flit at B, a lost flit, a full channel, a pending NAK at B,
 replays started by a NAK and by the ACK timer, a replayed flit on the wire
 and a third delivery are all reached. As a check of the harness, a copy of
@@ -1285,7 +1371,7 @@ below the read pointer. The progress task (``progress``) fixes
 no flit is lost or bad, each flit leaves its queue in the next cycle, the
 lanes are always ready and B's parser always has room. The task takes the
 safety properties as assumptions, since the safety task proves them, and
-closes by k-induction of depth 22 in about a minute. The bound of 20 cycles is
+closes by k-induction of depth 22. The bound of 20 cycles is
 a proven bound, not the smallest one. A bound of 12 was not inductive at depth
 14 and was not pursued.
 
@@ -1318,10 +1404,9 @@ message weights, before a response channel is granted. Both count grants, not
 cycles, because the formatter can hold the scheduler back for any time.
 
 The ``credit`` task closes by k-induction of depth 2 with the bitwuzla
-solver, at the full default sizes and with all seven channels. It took 3
-minutes 15 seconds on a loaded machine. The same harness under yices had not
-finished its induction step after 9 minutes, so the solver is the only
-change. The harness holds the strengthening invariants the step needs: queue
+solver, at the full default sizes and with all seven channels. The same
+harness under yices had not finished its induction step after 9 minutes, so
+bitwuzla is the only change between the two. The harness holds the strengthening invariants the step needs: queue
 occupancy against pointers, the one-hot arbitration state, a held grant that
 stays eligible, ingress FIFO counts, link phases, ordered credit blocks, and
 the relation between A's sent count, A's applied freed count, the records in
@@ -1339,28 +1424,43 @@ credit count that wraps and drops a held channel's credit.
 
    * - run
      - sizes
+     - engine
      - method
+     - wall / CPU
      - result
    * - ``rty_link.sby prove``
      - 3-bit sequence, 4 entries, 2-flit channels
+     - smtbmc yices
      - k-induction, depth 4
+     - 24 s / 12 s
      - pass
    * - ``rty_link.sby progress``
      - as above, timeouts 6 and 3
+     - smtbmc yices
      - k-induction, depth 22, safety assumed
+     - 28 s / 16 s
      - pass
    * - ``rty_link.sby reach``
      - as above
+     - smtbmc yices
      - cover, depth 20
+     - 10 s / 5 s
      - pass, every cover reached
    * - ``vc_credit.sby credit``
      - default depths, seven channels
-     - k-induction, depth 2, bitwuzla
+     - smtbmc bitwuzla
+     - k-induction, depth 2
+     - 227 s / 166 s
      - pass
    * - ``vc_credit.sby service``
      - default depths, seven channels
-     - k-induction, depth 4, bitwuzla
+     - smtbmc bitwuzla
+     - k-induction, depth 4
+     - 231 s / 170 s
      - pass
+
+The times are those of the ``make formal`` run in Formal proofs, with eight
+tasks at a time on a loaded machine.
 
 Coverage
 --------
