@@ -144,14 +144,14 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | regression, the gate | every test passes or is a listed known issue | 88 runs passed, none failed or known: every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense and sequenced builds; 27 minutes wall and 66 minutes CPU on a shared 8-core machine, longest run `ber_marker_window` at 194 s CPU | `make test` |
 | regression, every seed on the three full builds | every test passes or is a listed known issue | not run on this tree | `make regress` |
 | line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.52% of lines and 99.58% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches); all 25 cover points and their bins hit (on `efe21af`, see the verification notes) | `make coverage` |
-| formal proofs | every proof passes, bounded ones with their depth | 13 tasks, all passed in one run: 12 by k-induction (the M25 miter and the credit response service among them) and the retry cover task at depth 20; 470 s wall and 1,046 s CPU | `make formal` |
+| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 417 s wall and 930 s CPU | `make formal` |
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
 | setup slack of the whole design, before placement | no negative slack | not measured on this RTL: a run on `efe21af`, started on a machine shared with simulation and layout runs, had not finished when these figures were written | `make synth` |
 | layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | not finished on the request-register RTL: the first run stopped in the repair after global routing on a router error (GRT-0183, heap underflow in 3D maze routing) after a global route with no overflow; the second, resumed with `SKIP_INCREMENTAL_REPAIR=1`, was still in detailed routing when this was written. After the clock tree, setup slack was +0.31 ns and 2,411 hold buffers were added | `make pnr TOP=ura_rty` |
 | gate-level reset check, `ura_rty` as a netlist | every control output known after reset | 3,980 checks from X in Icarus, none unknown, on the request-register RTL | `make gls-x GLS_UNIT=ura_rty` |
 | gate-level test, `ura_rty` as a netlist | pass | `read_single`, `nak_oldest_wrap`, `replay_timeout` and `nak_during_replay` passed with the retry unit as it was before its request register; not run since | `make gls GLS_UNIT=ura_rty` |
-| Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 259 k states, no error (not run again; `rty_pipe` does not model the request and skid registers, which the retry proofs cover) | `make model` |
+| Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
 | CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one run from a fresh clone with an empty HOME on `efe21af`, on an 8-core machine shared with synthesis and layout runs: lint 94 s wall and 87 s CPU, elab 50 and 51, test 1,443 and 3,718, coverage 1,312 and 3,635 (it stopped on a cover point missing from the list, since added); formal 470 and 1,046 and mutants 653 and 2,347 run alone on the final tree. In all 67 minutes wall and 181 minutes CPU, so the 30-minute aim was not met on this machine and was not measured on an idle one; two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) 92 minutes | `.ci/run` |
 
 ## Known issues
