@@ -979,7 +979,8 @@ tagged bytes and the user's fill level, was stopped undecided after 6.5
 minutes at this size. A second harness that kept all 128 bytes beside the
 ring and compared them position by position also closed at depth 1 in the
 chunker's shape, but took 143 seconds of CPU time against 104 for the tracked
-byte in the same conditions, so it was not kept.
+byte, run at about the same time on the same loaded machine, so it was not
+kept.
 
 The small-ring proof (``ura_prt_strm_ring_formal``, tasks ``chunk16`` and
 ``out16``) adds a model user on a 16-byte ring, set by the ``BUF_BYTES``
