@@ -1182,6 +1182,33 @@ Test plan
        within 8 + (D - 1) from the PHY. A rate that never gives both cases
        fails as a stimulus fault
      - passes
+   * - ``responses_past_requests``
+     - memory A holds ARREADY and AWREADY low, so host B's reads and writes
+       fill side A's AR, AW and W queues and wait at side B with no credit.
+       Host A's 300 reads and 150 writes to memory B must then complete
+       within 200,000 cycles, and host B's requests must still be blocked at
+       the end, because R and B responses never wait behind requests
+     - STATUS_RESP
+   * - ``table_write_recovery``
+     - each side in turn asks for a recovery under reads at 0.512 Gb/s, four
+       rounds. Both sides poll ``LINK_STATUS`` and try two parser table
+       writes whenever they read a state other than ACTIVE. Every write must
+       get PSLVERR and leave its entry unchanged, and both sides must have
+       tried in RECOVERY. Reads after the recovery must still parse
+     - STATUS_TABLE
+   * - ``forged_lock_recovery``
+     - a 60,000-byte dense packet whose chunks put training words with the
+       locked bit set into the flit words of chosen lanes, each naming its
+       own lane with a beat count one up on every beat: lanes 1 to 4, 1 to 8
+       and 1 to 12 of a 16-lane link, and lanes 1 to 4 of an 8-lane link
+       (the lanes whose flit words lie wholly in the payload with FEC on in
+       every beat). The receiving side asks for a recovery at one of eight
+       beat offsets after its own marker beat, so the sender stays ACTIVE for
+       about 30 to 250 beats, from either side in turn. Every recovery must
+       end ACTIVE on both sides with no DOWN, at the full width with every
+       lane good, and every transfer must be delivered. ``+FORGE_CONFIG``
+       and ``+FORGE_OFFSET`` pick a single case
+     - STATUS_FORGE
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
 With the parser finishing a flit in the same cycle as its last slot when NOP

@@ -1376,6 +1376,313 @@ task automatic test_recovery_single_replay();
   lane_traffic(40);
 endtask
 
+// Payload that forges locked training words ------------------------------------
+
+localparam int LOCK_PACKET_BYTES = 60_000;
+localparam int LOCK_ROUND_OFFSETS = 8;
+localparam int LOCK_OFFSETS[LOCK_ROUND_OFFSETS] = '{1, 96, 160, 176, 184, 192, 200, 216};
+
+logic [URA_NUM_PHY_LANES-1:0] lock_forge_mask = '0;
+int lock_forge_dir = -1;
+longint unsigned lock_forged_cycles[$];
+int lock_forged_longest = 0;
+
+// A training word as a peer in RECOVERY sends it once its receiver is locked
+function automatic logic [31:0] locked_training_word(int lane, int count);
+  logic [31:0] word;
+  word = {TRAINING_TAG, 5'(lane), 3'b100, 8'(count), 8'h00};
+  word[7:0] = lane_crc8(word);
+  return word;
+endfunction
+
+// A dense stream packet whose middle chunks put locked training words on the
+// lanes of mask at the given width. Only flit words 1 to 12 lie wholly in the
+// payload with FEC on, so lanes 0 and 13 to 15 can never be forged at 16
+// lanes, and at 8 lanes only lanes 1 to 4 carry payload words in both beats.
+// Word j travels on lane j mod width in beat j div width of its flit, and the
+// beat count steps by one on every beat of back-to-back flits.
+function automatic void lock_packet(int width, logic [URA_NUM_PHY_LANES-1:0] mask, int bytes,
+                                    output logic [7:0] data[$]);
+  logic [31:0] word;
+  int beats_per_flit;
+  beats_per_flit = URA_FLIT_WORDS / width;
+  data.delete();
+  for (int i = 0; i < FORGE_FIRST_BYTES; i++) data.push_back(8'h00);
+  for (int chunk = 1; data.size() < bytes; chunk++) begin
+    data.push_back(8'h00);
+    for (int j = FORGE_FIRST_WORD; j <= FORGE_LAST_WORD; j++) begin
+      word = mask[j%width] ? locked_training_word(j % width, chunk * beats_per_flit + j / width) :
+          32'h0;
+      for (int b = 0; b < 4; b++) data.push_back(word[8*b+:8]);
+    end
+    data.push_back(8'h00);
+    data.push_back(8'h00);
+  end
+endfunction
+
+function automatic bit lock_forged_beat(logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    if (!lock_forge_mask[l]) continue;
+    if (words[l][31:24] != TRAINING_TAG || int'(words[l][23:19]) != l || !words[l][18] ||
+        words[l][7:0] != lane_crc8(words[l]))
+      return 0;
+  end
+  return 1;
+endfunction
+
+always @(posedge clk) begin
+  if (lock_forge_dir == 0 && phy_tx_ready_a && lock_forged_beat(phy_tx_data_a)) begin
+    lock_forged_cycles.push_back(cycle);
+  end
+  if (lock_forge_dir == 1 && phy_tx_ready_b && lock_forged_beat(phy_tx_data_b)) begin
+    lock_forged_cycles.push_back(cycle);
+  end
+end
+
+// Beat kinds on both transmitters, printed when they change (+FORGE_TRACE)
+bit lock_trace = 0;
+string lock_trace_last[SIDES] = '{"", ""};
+
+function automatic string beat_kind(logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
+  int training, locked, deskew, aligned, configs, markers, zeros;
+  training = 0;
+  locked = 0;
+  deskew = 0;
+  aligned = 0;
+  configs = 0;
+  markers = 0;
+  zeros = 0;
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    if (words[l] == '0) zeros++;
+    else if (words[l][31:24] == MARKER_TAG) markers++;
+    else if (words[l][7:0] == lane_crc8(words[l])) begin
+      if (words[l][31:24] == TRAINING_TAG) begin
+        training++;
+        if (words[l][18]) locked++;
+      end else if (words[l][31:24] == DESKEW_TAG) begin
+        deskew++;
+        if (words[l][18]) aligned++;
+      end else if (words[l][31:27] == 5'b11000) configs++;
+    end
+  end
+  if (zeros == URA_NUM_PHY_LANES) return "zero";
+  if (markers == URA_NUM_PHY_LANES) return "";
+  if (training >= URA_NUM_LANES) return $sformatf("training on %0d lanes, %0d locked", training, locked);
+  if (deskew >= URA_NUM_LANES) return $sformatf("deskew on %0d lanes, %0d aligned", deskew, aligned);
+  if (configs >= URA_NUM_LANES) return "CONFIG";
+  return "flits";
+endfunction
+
+always @(posedge clk) begin
+  string kind;
+  if (lock_trace && phy_tx_ready_a) begin
+    kind = beat_kind(phy_tx_data_a);
+    if (kind != "" && kind != lock_trace_last[0]) begin
+      $display("cycle %0d: A transmits %s", cycle, kind);
+      lock_trace_last[0] = kind;
+    end
+  end
+  if (lock_trace && phy_tx_ready_b) begin
+    kind = beat_kind(phy_tx_data_b);
+    if (kind != "" && kind != lock_trace_last[1]) begin
+      $display("cycle %0d: B transmits %s", cycle, kind);
+      lock_trace_last[1] = kind;
+    end
+  end
+end
+
+function automatic string lanes_text(logic [URA_NUM_PHY_LANES-1:0] mask);
+  string text;
+  int first;
+  text  = "";
+  first = -1;
+  for (int l = 0; l <= URA_NUM_PHY_LANES; l++) begin
+    if (l < URA_NUM_PHY_LANES && mask[l]) begin
+      if (first < 0) first = l;
+    end else if (first >= 0) begin
+      text  = {text, (text == "") ? "" : ",", $sformatf("%0d-%0d", first, l - 1)};
+      first = -1;
+    end
+  end
+  return text;
+endfunction
+
+// Forged beats the sender put on its lanes from the request on, and the
+// longest run of them on consecutive beats
+task automatic report_forged_run(string label, int sender, longint unsigned from);
+  longint unsigned stop, previous;
+  int run, longest, count;
+  stop = (sender == 0) ? monitor_ab.exit_cycle : monitor_ba.exit_cycle;
+  run = 0;
+  longest = 0;
+  count = 0;
+  previous = 0;
+  foreach (lock_forged_cycles[i]) begin
+    if (lock_forged_cycles[i] < from || lock_forged_cycles[i] >= stop) continue;
+    count++;
+    run = (previous != 0 && lock_forged_cycles[i] == previous + 1) ? run + 1 : 1;
+    if (run > longest) longest = run;
+    previous = lock_forged_cycles[i];
+  end
+  $display("%s: request at cycle %0d, sender left the framing at cycle %0d, %0d forged beats in between, longest run %0d",
+           label, from, stop, count, longest);
+  lock_forged_longest = longest;
+endtask
+
+// One round: the sender streams the forged packet, and the receiver asks for
+// a recovery offset beats after a marker beat of its own transmitter, so the
+// sender stays ACTIVE for about MARKER_INTERVAL - offset beats
+task automatic forged_lock_round(int sender, int width, logic [URA_NUM_PHY_LANES-1:0] mask,
+                                 int offset, output int longest);
+  logic [7:0] data[$];
+  longint unsigned start, request, exits;
+  int receiver;
+  string label;
+  receiver = 1 - sender;
+  label = $sformatf("%s->%s, %0d lanes, locked training words on lanes %s, request at beat %0d",
+                    side_name(sender), side_name(receiver), width, lanes_text(mask), offset);
+  lock_packet(width, mask, LOCK_PACKET_BYTES, data);
+  lock_forge_mask = mask;
+  lock_forged_cycles.delete();
+  lock_forge_dir = sender;
+  if (sender == 0) source_a.queue_data_packet(data);
+  else source_b.queue_data_packet(data);
+  start = cycle;
+  while (lock_forged_cycles.size() < 32) begin
+    if (cycle - start > 20_000) tb_fail($sformatf("%s: the stream never forged a beat", label));
+    @(posedge clk);
+  end
+
+  request = 0;
+  fork
+    recover_without_down(label);
+    begin
+      @(posedge clk);
+      exits = (sender == 0) ? monitor_ab.exits : monitor_ba.exits;
+      if (receiver == 0) begin
+        wait (monitor_ab.period_beat == offset);
+        request = cycle;
+        firmware_a.ura_link_up(lane_cap, lane_spares, lane_fec);
+      end else begin
+        wait (monitor_ba.period_beat == offset);
+        request = cycle;
+        firmware_b.ura_link_up(lane_cap, lane_spares, lane_fec);
+      end
+
+      // Report once the sender has left the framing, before the end checks
+      if (sender == 0) wait (monitor_ab.exits > exits);
+      else wait (monitor_ba.exits > exits);
+      report_forged_run(label, sender, request);
+    end
+  join
+  lock_forge_dir = -1;
+  longest = lock_forged_longest;
+  drain(DRAIN_TIMEOUT);
+  $display("%s: done at cycle %0d", label, cycle);
+endtask
+
+function automatic logic [URA_NUM_PHY_LANES-1:0] lane_range(int first, int last);
+  logic [URA_NUM_PHY_LANES-1:0] mask;
+  mask = '0;
+  for (int l = first; l <= last; l++) mask[l] = 1'b1;
+  return mask;
+endfunction
+
+// Forged locked training words on 4, 8 and 12 lanes of a 16-lane link and on
+// 4 lanes of an 8-lane link, from either side, with the recovery requested at
+// offsets that leave the sender ACTIVE for 30 to 250 beats. Every recovery
+// must end ACTIVE on both sides at the full width with every lane good.
+// +FORGE_CONFIG=0..3 and +FORGE_OFFSET=beat pick a single case.
+task automatic test_forged_lock_recovery();
+  int widths[4] = '{16, 16, 16, 8};
+  int counts[4] = '{4, 8, 12, 4};
+  int only_config, only_offset, longest, best;
+  bit brought_up;
+  only_config = test_knob("FORGE_CONFIG", -1);
+  only_offset = test_knob("FORGE_OFFSET", -1);
+  lock_trace = $test$plusargs("FORGE_TRACE");
+  errors_expected = 1;
+  brought_up = 0;
+  set_stream_backpressure(0, 0);
+  for (int c = 0; c < 4; c++) begin
+    if (only_config >= 0 && c != only_config) continue;
+    if (brought_up) lanes_take_down();
+    lanes_bring_up(widths[c], 2'b11, URA_FEC_SSC3);
+    brought_up = 1;
+    best = 0;
+    for (int k = 0; k < LOCK_ROUND_OFFSETS; k++) begin
+      if (only_offset >= 0 && LOCK_OFFSETS[k] != only_offset) continue;
+      forged_lock_round(k % 2, widths[c], lane_range(1, counts[c]), LOCK_OFFSETS[k], longest);
+      if (longest > best) best = longest;
+    end
+    $display("%0d lanes, %0d forged lanes: longest run of forged beats in a recovery %0d",
+             widths[c], counts[c], best);
+    if (best < 4) begin
+      tb_fail($sformatf("stimulus: %0d lanes, %0d forged lanes, no run of 4 forged beats while a receiver recovered",
+                        widths[c], counts[c]));
+    end
+  end
+  lane_traffic(40);
+endtask
+
+// Parser table during a recovery ---------------------------------------------
+
+// Each side in turn asks for a recovery under reads at 0.512 Gb/s, and both
+// sides try parser table writes in every state they pass through until the
+// link is back. The link is not DOWN, so every write must get PSLVERR and
+// leave the entry as it was, and the reads after it must still parse.
+task automatic test_table_write_recovery();
+  logic [URA_APB_DATA_BITS-1:0] status;
+  int tried[SIDES][8];
+  bit done;
+  errors_expected = 1;
+  for (int side = 0; side < SIDES; side++) for (int s = 0; s < 8; s++) tried[side][s] = 0;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  set_rate(4);
+  set_backpressure(10, 10, 5);
+  for (int round = 0; round < 4; round++) begin
+    string label;
+    label = $sformatf("table writes in a recovery asked for by %s", side_name(round % 2));
+    top_up_traffic();
+    repeat ($urandom_range(100, 600)) @(posedge clk);
+    done = 0;
+    fork
+      begin
+        wait_recovered(label, 1);
+        done = 1;
+      end
+      begin
+        if (round % 2 == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+        else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+        while (!done) begin
+          for (int side = 0; side < SIDES && !done; side++) begin
+            fw_read(side, REG_LINK_STATUS, status);
+            if (status[2:0] == 3'(URA_LINK_DOWN)) begin
+              tb_fail($sformatf("%s: side %s reads DOWN", label, side_name(side)));
+            end
+            if (status[2:0] != 3'(URA_LINK_ACTIVE)) begin
+              csr_check_table_locked(side, 2);
+              tried[side][status[2:0]]++;
+            end
+            repeat (4) @(posedge clk);
+          end
+        end
+      end
+    join
+    drain(DRAIN_TIMEOUT);
+  end
+  set_rate(1);
+  for (int side = 0; side < SIDES; side++) begin
+    $display("side %s: refused table writes begun in RECOVERY %0d, DESKEW %0d, CONFIG %0d",
+             side_name(side), 2 * tried[side][URA_LINK_RECOVERY], 2 * tried[side][URA_LINK_DESKEW],
+             2 * tried[side][URA_LINK_CONFIG]);
+    if (tried[side][URA_LINK_RECOVERY] == 0) begin
+      tb_fail($sformatf("stimulus: side %s never tried a table write in RECOVERY", side_name(side)));
+    end
+  end
+  lane_traffic(100);
+endtask
+
 // Test selection for this group
 function automatic bit lanes_has(string name);
   return name inside {"degrade_16_to_8", "degrade_8_to_4", "repair_one_spare",
@@ -1385,7 +1692,8 @@ function automatic bit lanes_has(string name);
                       "bringup_bit_errors", "lane_corr_physical", "peer_down_below_4",
                       "ber_marker_window", "notice_payload_all_beats",
                       "recovery_single_replay", "recovery_one_replay",
-                      "notice_lookalike_payload"};
+                      "notice_lookalike_payload", "forged_lock_recovery",
+                      "table_write_recovery"};
 endfunction
 
 function automatic void lanes_setup(string name);
@@ -1419,3 +1727,5 @@ endfunction
 `URA_TEST_THEN(ber_marker_window, check_recoveries)
 `URA_TEST_THEN(notice_payload_all_beats, check_recoveries)
 `URA_TEST_THEN(recovery_single_replay, check_recoveries)
+`URA_TEST_THEN(forged_lock_recovery, check_recoveries)
+`URA_TEST_THEN(table_write_recovery, check_recoveries)

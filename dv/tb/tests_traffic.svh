@@ -1381,12 +1381,71 @@ task automatic test_latency_reduced_rates();
 endtask
 
 // Test selection for this group
+// Responses past blocked requests --------------------------------------------
+
+// Memory A takes no AR and no AW, so host B's requests fill side A's AR, AW
+// and W queues and wait at side B without credit. Host A's reads and writes
+// to memory B must still complete, since their R and B responses leave side
+// B on the response VC.
+task automatic test_responses_past_requests();
+  longint unsigned start, blocked;
+  memory_a.ar_stall_percent = 100;
+  memory_a.aw_stall_percent = 100;
+  for (int i = 0; i < 48; i++) queue_read(1, make_read(int'(BURST_INCR), 7, 4, i % 16));
+  for (int i = 0; i < 32; i++) queue_write(1, make_write(int'(BURST_INCR), 7, 4, i % 16, STROBES_FULL));
+  start = cycle;
+  while (!(flit_check[1].sent[URA_CHAN_AR] - flit_check[0].freed[URA_CHAN_AR] == URA_DEPTH_AR &&
+           flit_check[1].sent[URA_CHAN_AW] - flit_check[0].freed[URA_CHAN_AW] == URA_DEPTH_AW)) begin
+    if (cycle - start > 100_000) begin
+      tb_fail($sformatf("side A request queues not full: AR %0d sent %0d freed, AW %0d sent %0d freed",
+                        flit_check[1].sent[URA_CHAN_AR], flit_check[0].freed[URA_CHAN_AR],
+                        flit_check[1].sent[URA_CHAN_AW], flit_check[0].freed[URA_CHAN_AW]));
+    end
+    @(posedge clk);
+  end
+  repeat (500) @(posedge clk);
+  blocked = flit_check[1].sent[URA_CHAN_AR] + flit_check[1].sent[URA_CHAN_AW] +
+      flit_check[1].sent[URA_CHAN_W];
+  $display("cycle %0d: side A holds %0d AR, %0d AW and %0d W records from side B, host B %0d reads and %0d writes outstanding",
+           cycle, flit_check[1].sent[URA_CHAN_AR] - flit_check[0].freed[URA_CHAN_AR],
+           flit_check[1].sent[URA_CHAN_AW] - flit_check[0].freed[URA_CHAN_AW],
+           flit_check[1].sent[URA_CHAN_W] - flit_check[0].freed[URA_CHAN_W],
+           model.host_outstanding(1), model.host_writes_outstanding(1));
+
+  // A's traffic while B's requests stay blocked
+  set_backpressure(0, 20, 4);
+  memory_a.ar_stall_percent = 100;
+  memory_a.aw_stall_percent = 100;
+  queue_random_reads(0, 300, 15, 32);
+  queue_random_writes(0, 150, 15, 32, STROBES_MIXED, 4);
+  start = cycle;
+  while (!host_a.idle()) begin
+    if (cycle - start > 200_000) begin
+      tb_fail($sformatf("host A not done after %0d cycles with host B's requests blocked: %0d reads and %0d writes outstanding, %0d reads and %0d writes queued",
+                        cycle - start, model.host_outstanding(0), model.host_writes_outstanding(0),
+                        host_a.commands.size(), host_a.write_commands.size()));
+    end
+    @(posedge clk);
+  end
+  $display("host A: 300 reads and 150 writes done in %0d cycles with host B's requests blocked",
+           cycle - start);
+  if (flit_check[1].sent[URA_CHAN_AR] + flit_check[1].sent[URA_CHAN_AW] +
+      flit_check[1].sent[URA_CHAN_W] != blocked || host_b.idle()) begin
+    tb_fail("stimulus: host B's requests did not stay blocked while host A's traffic ran");
+  end
+
+  memory_a.ar_stall_percent = 0;
+  memory_a.aw_stall_percent = 0;
+  drain(DRAIN_TIMEOUT);
+endtask
+
 function automatic bit traffic_has(string name);
   return name inside {"writes_random", "writes_narrow_strobes", "reads_writes_both_ways",
                       "stream_random", "messages", "all_traffic",
                       "reset_each_side_all_traffic", "down_all_ports", "write_orphan_down",
                       "stream_goodput_16", "stream_goodput_8", "stream_goodput_4",
-                      "latency_all_kinds", "soak_mixed", "latency_reduced_rates"};
+                      "latency_all_kinds", "soak_mixed", "latency_reduced_rates",
+                      "responses_past_requests"};
 endfunction
 
 function automatic void traffic_setup(string name);
@@ -1406,6 +1465,7 @@ function automatic void traffic_setup(string name);
 endfunction
 
 `URA_TEST(writes_random)
+`URA_TEST(responses_past_requests)
 `URA_TEST(writes_narrow_strobes)
 `URA_TEST(reads_writes_both_ways)
 `URA_TEST(stream_random)
