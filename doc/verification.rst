@@ -1188,14 +1188,16 @@ Test plan
        Host A's 300 reads and 150 writes to memory B must then complete
        within 200,000 cycles, and host B's requests must still be blocked at
        the end, because R and B responses never wait behind requests
-     - STATUS_RESP
+     - passes on seeds 1 and 2, about 3,000 cycles for host A's traffic with
+       16 AR, 16 AW and 64 W records of side B held at side A
    * - ``table_write_recovery``
      - each side in turn asks for a recovery under reads at 0.512 Gb/s, four
        rounds. Both sides poll ``LINK_STATUS`` and try two parser table
        writes whenever they read a state other than ACTIVE. Every write must
        get PSLVERR and leave its entry unchanged, and both sides must have
        tried in RECOVERY. Reads after the recovery must still parse
-     - STATUS_TABLE
+     - passes on seeds 1 and 2, with 68 to 120 refused writes begun in
+       RECOVERY, 6 to 8 in DESKEW and 16 to 18 in CONFIG on each side
    * - ``forged_lock_recovery``
      - a 60,000-byte dense packet whose chunks put training words with the
        locked bit set into the flit words of chosen lanes, each naming its
@@ -1208,7 +1210,14 @@ Test plan
        end ACTIVE on both sides with no DOWN, at the full width with every
        lane good, and every transfer must be delivered. ``+FORGE_CONFIG``
        and ``+FORGE_OFFSET`` pick a single case
-     - STATUS_FORGE
+     - fails on seeds 1 and 2, a known issue. Every 16-lane case recovers at
+       full width, because the sender stops sending DATA flits once 63 are
+       unacknowledged, so its payload forges at most 41 beats in a row. At 8
+       lanes (two beats a flit, 46 in a row) the receiver leaves RECOVERY
+       while the sender is still ACTIVE. The sender then meets deskew words
+       at its marker beat and goes DOWN (request at beats 1, 96, 160, 176 and
+       192), or, at beat 184, the receiver waits in DESKEW and the sender in
+       RECOVERY until the training timeout. Beats 200 and 216 recover
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
 With the parser finishing a flit in the same cycle as its last slot when NOP
