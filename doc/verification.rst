@@ -1190,6 +1190,15 @@ Test plan
        the end, because R and B responses never wait behind requests
      - passes on seeds 1 and 2, about 3,000 cycles for host A's traffic with
        16 AR, 16 AW and 64 W records of side B held at side A
+   * - ``requests_while_training``
+     - side A is brought up alone and trains with side B DOWN, while host A
+       offers 40 reads and 20 writes. After 3,000 cycles side A must still be
+       in TRAIN, have accepted at least one read and one write and completed
+       none. Side B then comes up, with the flit checkers running from the
+       first marker, and every request must complete with OKAY and the right
+       data
+     - passes on seeds 1 and 2, with 4 reads and 4 writes accepted and held
+       while side A trained
    * - ``table_write_recovery``
      - each side in turn asks for a recovery under reads at 0.512 Gb/s, four
        rounds. Both sides poll ``LINK_STATUS`` and try two parser table
@@ -1213,11 +1222,15 @@ Test plan
      - fails on seeds 1 and 2, a known issue. Every 16-lane case recovers at
        full width, because the sender stops sending DATA flits once 63 are
        unacknowledged, so its payload forges at most 41 beats in a row. At 8
-       lanes (two beats a flit, 46 in a row) the receiver leaves RECOVERY
-       while the sender is still ACTIVE. The sender then meets deskew words
-       at its marker beat and goes DOWN (request at beats 1, 96, 160, 176 and
-       192), or, at beat 184, the receiver waits in DESKEW and the sender in
-       RECOVERY until the training timeout. Beats 200 and 216 recover
+       lanes (two beats a flit, up to 46 in a row) the receiver sets the
+       locked bit 67 cycles after its first training word and goes to DESKEW
+       while the sender is still ACTIVE and has sent no training word. The
+       sender then meets deskew words at its marker beat and goes DOWN
+       (request at beats 1, 96, 160, 176 and 192), or, at beat 184, it enters
+       RECOVERY just after, and the receiver then waits in DESKEW and the
+       sender in RECOVERY until the training timeout. Beats 200 and 216
+       recover. ``+FORGE_TRACE`` prints each change of the word kind on
+       both transmitters
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
 With the parser finishing a flit in the same cycle as its last slot when NOP

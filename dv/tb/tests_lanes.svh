@@ -1683,6 +1683,74 @@ task automatic test_table_write_recovery();
   lane_traffic(100);
 endtask
 
+// AXI requests while the link trains -------------------------------------------
+
+localparam int TRAIN_HOLD_CYCLES = 3000;
+
+// Side A trains alone while host A offers reads and writes, which side A must
+// accept and hold. The checkers start before the first marker, so the first
+// DATA flits are checked too. Side B comes up later, and every request must
+// then complete with OKAY and the right data.
+task automatic test_requests_while_training();
+  ura_link_state_e state;
+  longint unsigned start;
+  int reads_taken, writes_taken;
+  lane_cap = URA_NUM_LANES;
+  lane_spares = 2'b11;
+  lane_fec = URA_FEC_SSC3;
+  recoveries_expected = 0;
+  update_maps();
+  clear_irq_status();
+  fork
+    firmware_a.program_default_table(URA_FEC_SSC3);
+    firmware_b.program_default_table(URA_FEC_SSC3);
+  join
+  for (int d = 0; d < SIDES; d++) begin
+    flit_check[d].restart();
+    flit_check[d].fec_mode = URA_FEC_SSC3;
+    flit_check[d].credit_interval = credit_interval_setting;
+  end
+  channel_ab.fec_on = 1;
+  channel_ba.fec_on = 1;
+  monitor_ab.start();
+  monitor_ba.start();
+
+  firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+  firmware_a.wait_state(URA_LINK_TRAIN, BRINGUP_TIMEOUT);
+  queue_random_reads(0, 40, 15, 32);
+  queue_random_writes(0, 20, 15, 32, STROBES_MIXED, 4);
+  start = cycle;
+  repeat (TRAIN_HOLD_CYCLES) @(posedge clk);
+  firmware_a.link_state(state);
+  reads_taken = model.host_outstanding(0);
+  writes_taken = model.host_writes_outstanding(0);
+  $display("side A in state %0d after %0d cycles of training: %0d reads and %0d writes accepted and held, %0d completed",
+           state, cycle - start, reads_taken, writes_taken, model.reads_done[0]);
+  if (state != URA_LINK_TRAIN) tb_fail($sformatf("side A left TRAIN alone, state %0d", state));
+  if (reads_taken == 0 || writes_taken == 0) begin
+    tb_fail($sformatf("side A accepted %0d reads and %0d writes while training", reads_taken,
+                      writes_taken));
+  end
+  if (model.reads_done[0] != 0) begin
+    tb_fail($sformatf("%0d reads completed while the link trained", model.reads_done[0]));
+  end
+
+  firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+  wait_active_no_down("link-up of side B after side A trained alone", BRINGUP_TIMEOUT);
+  check_lanes_status("link-up of side B after side A trained alone");
+  start = cycle;
+  while (!(monitor_ab.locked() && monitor_ba.locked())) begin
+    if (cycle - start > 20 * DEFAULT_MARKER_INTERVAL) tb_fail("no marker beat after ACTIVE");
+    @(posedge clk);
+  end
+  drain(DRAIN_TIMEOUT);
+  if (model.reads_done[0] != 40) begin
+    tb_fail($sformatf("host A completed %0d of the 40 reads offered while training",
+                      model.reads_done[0]));
+  end
+  lane_traffic(40);
+endtask
+
 // Test selection for this group
 function automatic bit lanes_has(string name);
   return name inside {"degrade_16_to_8", "degrade_8_to_4", "repair_one_spare",
@@ -1693,7 +1761,7 @@ function automatic bit lanes_has(string name);
                       "ber_marker_window", "notice_payload_all_beats",
                       "recovery_single_replay", "recovery_one_replay",
                       "notice_lookalike_payload", "forged_lock_recovery",
-                      "table_write_recovery"};
+                      "table_write_recovery", "requests_while_training"};
 endfunction
 
 function automatic void lanes_setup(string name);
@@ -1729,3 +1797,4 @@ endfunction
 `URA_TEST_THEN(recovery_single_replay, check_recoveries)
 `URA_TEST_THEN(forged_lock_recovery, check_recoveries)
 `URA_TEST_THEN(table_write_recovery, check_recoveries)
+`URA_TEST_THEN(requests_while_training, check_recoveries)
