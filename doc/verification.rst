@@ -1218,7 +1218,7 @@ Test plan
        about 30 to 250 beats, from either side in turn. Every recovery must
        end ACTIVE on both sides with no DOWN, at the full width with every
        lane good, and every transfer must be delivered. ``+FORGE_CONFIG``
-       and ``+FORGE_OFFSET`` pick a single case
+       (0 to 3) and ``+FORGE_OFFSET`` pick a single case
      - fails on seeds 1 and 2, a known issue. Every 16-lane case recovers at
        full width, because the sender stops sending DATA flits once 63 are
        unacknowledged, so its payload forges at most 41 beats in a row. At 8
@@ -1229,8 +1229,11 @@ Test plan
        (request at beats 1, 96, 160, 176 and 192), or, at beat 184, it enters
        RECOVERY just after, and the receiver then waits in DESKEW and the
        sender in RECOVERY until the training timeout. Beats 200 and 216
-       recover. ``+FORGE_TRACE`` prints each change of the word kind on
-       both transmitters
+       recover. With ``+FORGE_UNLOCKED`` (locked bit clear in the forged
+       words) every 8-lane offset recovers on seed 1, although the receiver
+       still sets its locked bit before the sender has sent a training word.
+       ``+FORGE_TRACE`` prints each change of the word kind on both
+       transmitters
 
 The status column gives the result of the last run of ``dv/tests/regress.list``.
 With the parser finishing a flit in the same cycle as its last slot when NOP

@@ -1386,11 +1386,13 @@ logic [URA_NUM_PHY_LANES-1:0] lock_forge_mask = '0;
 int lock_forge_dir = -1;
 longint unsigned lock_forged_cycles[$];
 int lock_forged_longest = 0;
+bit lock_forge_locked = 1;
 
 // A training word as a peer in RECOVERY sends it once its receiver is locked
+// (+FORGE_UNLOCKED leaves the locked bit clear)
 function automatic logic [31:0] locked_training_word(int lane, int count);
   logic [31:0] word;
-  word = {TRAINING_TAG, 5'(lane), 3'b100, 8'(count), 8'h00};
+  word = {TRAINING_TAG, 5'(lane), lock_forge_locked, 2'b00, 8'(count), 8'h00};
   word[7:0] = lane_crc8(word);
   return word;
 endfunction
@@ -1423,7 +1425,8 @@ endfunction
 function automatic bit lock_forged_beat(logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
   for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
     if (!lock_forge_mask[l]) continue;
-    if (words[l][31:24] != TRAINING_TAG || int'(words[l][23:19]) != l || !words[l][18] ||
+    if (words[l][31:24] != TRAINING_TAG || int'(words[l][23:19]) != l ||
+        words[l][18] != lock_forge_locked ||
         words[l][7:0] != lane_crc8(words[l]))
       return 0;
   end
@@ -1537,10 +1540,12 @@ task automatic forged_lock_round(int sender, int width, logic [URA_NUM_PHY_LANES
   logic [7:0] data[$];
   longint unsigned start, request, exits;
   int receiver;
-  string label;
+  string label, kind;
   receiver = 1 - sender;
-  label = $sformatf("%s->%s, %0d lanes, locked training words on lanes %s, request at beat %0d",
-                    side_name(sender), side_name(receiver), width, lanes_text(mask), offset);
+  if (lock_forge_locked) kind = "locked";
+  else kind = "unlocked";
+  label = $sformatf("%s->%s, %0d lanes, %s training words on lanes %s, request at beat %0d",
+                    side_name(sender), side_name(receiver), width, kind, lanes_text(mask), offset);
   lock_packet(width, mask, LOCK_PACKET_BYTES, data);
   lock_forge_mask = mask;
   lock_forged_cycles.delete();
@@ -1601,6 +1606,7 @@ task automatic test_forged_lock_recovery();
   only_config = test_knob("FORGE_CONFIG", -1);
   only_offset = test_knob("FORGE_OFFSET", -1);
   lock_trace = $test$plusargs("FORGE_TRACE");
+  lock_forge_locked = !$test$plusargs("FORGE_UNLOCKED");
   errors_expected = 1;
   brought_up = 0;
   set_stream_backpressure(0, 0);
