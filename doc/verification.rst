@@ -1220,15 +1220,17 @@ Test plan
        lane good, and every transfer must be delivered. ``+FORGE_CONFIG``
        (0 to 3) and ``+FORGE_OFFSET`` pick a single case
      - fails on seeds 1 and 2, a known issue. Every 16-lane case recovers at
-       full width, because the sender stops sending DATA flits once 63 are
-       unacknowledged, so its payload forges at most 41 beats in a row. At 8
-       lanes (two beats a flit, up to 46 in a row) the receiver sets the
-       locked bit 67 cycles after its first training word and goes to DESKEW
-       while the sender is still ACTIVE and has sent no training word. The
-       sender then meets deskew words at its marker beat and goes DOWN
-       (request at beats 1, 96, 160, 176 and 192), or, at beat 184, it enters
-       RECOVERY just after, and the receiver then waits in DESKEW and the
-       sender in RECOVERY until the training timeout. Beats 200 and 216
+       full width. There the sender forged at most 41 beats in a row and 61
+       in all while the receiver recovered, about its window of 63
+       unacknowledged flits, which is less than the 4 lock words and 63
+       cycles that a lock needs. At 8 lanes a flit takes two beats, and the
+       receiver sets its locked bit 67 cycles after its first training word
+       and goes to DESKEW while the sender is still ACTIVE and has sent no
+       training word. The sender then meets deskew words at its marker beat
+       and goes DOWN (request at beats 1, 96, 160, 176 and 192). At beat 184
+       the sender enters RECOVERY just after, and 150,000 cycles later the
+       receiver still waits in DESKEW and the sender in RECOVERY (the
+       training timeout is 1,048,576 cycles at reset). Beats 200 and 216
        recover. With ``+FORGE_UNLOCKED`` (locked bit clear in the forged
        words) every 8-lane offset recovers on seed 1, although the receiver
        still sets its locked bit before the sender has sent a training word.
