@@ -1307,6 +1307,60 @@ Test plan
        within 8 + (D - 1) from the PHY. A rate that never gives both cases
        fails as a stimulus fault
      - passes
+   * - ``responses_past_requests``
+     - memory A holds ARREADY and AWREADY low, so host B's reads and writes
+       fill side A's AR, AW and W queues and wait at side B with no credit.
+       Host A's 300 reads and 150 writes to memory B must then complete
+       within 200,000 cycles, and host B's requests must still be blocked at
+       the end, because R and B responses never wait behind requests
+     - passes on seeds 1 and 2, about 3,000 cycles for host A's traffic with
+       16 AR, 16 AW and 64 W records of side B held at side A
+   * - ``requests_while_training``
+     - side A is brought up alone and trains with side B DOWN, while host A
+       offers 40 reads and 20 writes. After 3,000 cycles side A must still be
+       in TRAIN, have accepted at least one read and one write and completed
+       none. Side B then comes up, with the flit checkers running from the
+       first marker, and every request must complete with OKAY and the right
+       data
+     - passes on seeds 1 and 2, with 4 reads and 4 writes accepted and held
+       while side A trained
+   * - ``table_write_recovery``
+     - each side in turn asks for a recovery under reads at 0.512 Gb/s, four
+       rounds. Both sides poll ``LINK_STATUS`` and try two parser table
+       writes whenever they read a state other than ACTIVE. Every write must
+       get PSLVERR and leave its entry unchanged, and both sides must have
+       tried in RECOVERY. Reads after the recovery must still parse
+     - passes on seeds 1 and 2, with 68 to 120 refused writes begun in
+       RECOVERY, 6 to 8 in DESKEW and 16 to 18 in CONFIG on each side
+   * - ``forged_lock_recovery``
+     - a 60,000-byte dense packet whose chunks put training words with the
+       locked bit set into the flit words of chosen lanes, each naming its
+       own lane with a beat count one up on every beat: lanes 1 to 4, 1 to 8
+       and 1 to 12 of a 16-lane link, and lanes 1 to 4 of an 8-lane link
+       (the lanes whose flit words lie wholly in the payload with FEC on in
+       every beat). The receiving side asks for a recovery at one of eight
+       beat offsets after its own marker beat, so the sender stays ACTIVE for
+       about 30 to 250 beats, from either side in turn. Every recovery must
+       end ACTIVE on both sides with no DOWN, at the full width with every
+       lane good, and every transfer must be delivered. ``+FORGE_CONFIG``
+       (0 to 3) and ``+FORGE_OFFSET`` pick a single case
+     - fails on seeds 1 and 2, a known issue. Every 16-lane case recovers at
+       full width. There the sender forged at most 41 beats in a row and 61
+       in all while the receiver recovered, about its window of 63
+       unacknowledged flits, which is less than the 4 lock words and 63
+       cycles that a lock needs. At 8 lanes a flit takes two beats, and the
+       receiver sets its locked bit 67 cycles after its first training word
+       and goes to DESKEW while the sender is still ACTIVE and has sent no
+       training word. The sender then meets deskew words at its marker beat
+       and goes DOWN (request at beats 1, 96, 160, 176 and 192). At beat 184
+       the sender enters RECOVERY just after, and 150,000 cycles later the
+       receiver still waits in DESKEW and the sender in RECOVERY (the
+       training timeout is 1,048,576 cycles at reset). Beats 200 and 216
+       recover. With ``+FORGE_UNLOCKED`` (locked bit clear in the forged
+       words) every 8-lane offset recovers on seed 1, although the receiver
+       still sets its locked bit before the sender has sent a training word.
+       ``+FORGE_TRACE`` prints each change of the word kind on both
+       transmitters
 
 The status column gives the result of the last run of each test. The gate
 (``make test``) runs every top-level test once, on its first listed seed, and
