@@ -152,8 +152,11 @@ pnr:
 PDK_ROOT ?= /opt/pdk
 IVERILOG ?= iverilog
 VVP ?= vvp
-GLS_NETLIST ?= $(BUILD)/syn/ura_top/results/ihp-sg13g2/ura_top/base/1_2_yosys.v
+gls_netlist = $(BUILD)/syn/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
+GLS_NETLIST ?= $(call gls_netlist,ura_top)
+GLS_KEEP := ura_ports ura_vc ura_fmt ura_prs ura_itg ura_rty ura_lan
 GLS_TEST ?= read_single
+GLS_OPT_CFLAGS ?= -O0
 CELL_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CELLS := $(BUILD)/gls/sg13g2_stdcell_functional.v
 
@@ -162,34 +165,58 @@ $(GLS_CELLS): $(CELL_V)/sg13g2_stdcell.v
 	sed -e '/^\s*specify/,/^\s*endspecify/d' -e 's/delayed_//g' $< > $@
 
 # Both adapters of the top-level testbench run as netlists. The testbench
-# reads only the packages of the RTL, the checkers bound into the RTL are left
-# out, and the FORMAT parameter has no pin on the netlist, which keeps the
-# default format. With GLS_UNIT set (GLS_UNIT=ura_rty), only that unit is a
-# netlist and the rest of both adapters is RTL, without that unit's checker.
-GLS_UNIT ?=
-GLS_RTL = $(if $(GLS_UNIT),$(shell sh syn/expand_filelist.sh $(RTL_F) | \
-	grep -v '/$(GLS_UNIT)\.sv$$'),$(shell sh syn/expand_filelist.sh $(RTL_F) | grep '_pkg\.sv$$'))
-GLS_TB_FILES = $(shell grep -v $(if $(GLS_UNIT),'^dv/sva/$(GLS_UNIT)_checker\.sv$$','^dv/sva/') $(TB_F))
-GLS_DIR = $(BUILD)/gls/tb$(if $(GLS_UNIT),_$(GLS_UNIT))
+# reads only the packages of the RTL, the checkers bound into the RTL and the
+# cover module, which reads RTL signals, are left out, and the FORMAT
+# parameter has no pin on the netlist, which keeps the default format. With
+# GLS_UNITS set (GLS_UNITS="ura_itg ura_rty"), only those units are netlists,
+# each from its own make -C syn netlist TOP=<unit>, and the rest of both
+# adapters is RTL without their checkers.
+#
+# Every unit module of the netlist is verilated on its own as a hierarchical
+# block, shared by both adapters, so Verilator's memory goes by the largest
+# unit and not by the whole design. The model is built in a second step,
+# because Verilator's own build verilates every block twice at once under -j.
+GLS_UNITS ?=
+GLS_NETLISTS = $(if $(GLS_UNITS),$(foreach unit,$(GLS_UNITS),$(call gls_netlist,$(unit))),$(GLS_NETLIST))
+GLS_RTL = $(shell sh syn/expand_filelist.sh $(RTL_F) | \
+	$(if $(GLS_UNITS),grep -v $(foreach unit,$(GLS_UNITS),-e '/$(unit)\.sv$$'),grep '_pkg\.sv$$'))
+GLS_TB_FILES = $(shell grep -v -e '^dv/tb/ura_tb_cover\.sv$$' \
+	$(if $(GLS_UNITS),$(foreach unit,$(GLS_UNITS),-e '^dv/sva/$(unit)_checker\.sv$$'),-e '^dv/sva/') $(TB_F))
+GLS_BLOCKS = $(or $(GLS_UNITS),$(GLS_KEEP))
+GLS_SUFFIX = $(subst $(eval) ,,$(patsubst ura_%,_%,$(GLS_UNITS)))
+GLS_DIR = $(BUILD)/gls/tb$(GLS_SUFFIX)
 
-$(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
+$(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLISTS) $(TB_DEPS)
 	mkdir -p $(dir $@)
-	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(TB_OPT_CFLAGS)) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
-		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
-		$(GLS_NETLIST) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
+	(echo '`verilator_config'; printf 'hier_block -module "%s"\n' $(GLS_BLOCKS)) > $(dir $@)/hier.vlt
+	$(VERILATOR) $(filter-out --binary,$(VL_BASE)) --cc --exe --main --hierarchical $(dir $@)/hier.vlt --Mdir $(dir $@) \
+		--top-module tb_top -o Vtb_top -Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) \
+		$(CELL_V)/sg13g2_udp.v $(GLS_NETLISTS) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || \
+		(tail -40 $(dir $@)/build.log; exit 1)
+	$(MAKE) -C $(dir $@) -f Vtb_top_hier.mk -j $(JOBS) OPT_FAST=$(GLS_OPT_CFLAGS) OPT_GLOBAL=$(GLS_OPT_CFLAGS) OPT_SLOW=-O0 hier_build \
+		>> $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
 
 gls: $(GLS_DIR)/Vtb_top
 	$< +TEST=$(GLS_TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-# The reset check runs on ura_top, or with GLS_UNIT=ura_rty on that unit alone
-GLS_X_TB = tb_gls_reset$(if $(GLS_UNIT),_$(patsubst ura_%,%,$(GLS_UNIT)))
-GLS_X_LOG = $(BUILD)/gls/$(GLS_X_TB).log
+# The reset check runs on the ura_top netlist, on ura_top's RTL around the
+# seven unit netlists (GLS_UNITS="$(GLS_KEEP)"), or on ura_rty alone
+# (GLS_UNITS=ura_rty). Icarus cannot evaluate the formatter image function, so
+# the RTL is read without the format parameters, which the netlist lacks too.
+GLS_X_WIRING := $(BUILD)/gls/ura_top_wiring.sv
+GLS_X_TB = tb_gls_reset$(if $(filter-out ura_rty,$(GLS_UNITS)),,$(if $(GLS_UNITS),_rty))
+GLS_X_RTL = rtl/common/ura_pkg.sv $(if $(filter-out ura_rty,$(GLS_UNITS)),$(GLS_X_WIRING))
+GLS_X_LOG = $(BUILD)/gls/reset$(GLS_SUFFIX).log
 
-gls-x: $(GLS_CELLS)
-	@test -f $(GLS_NETLIST) || (echo "no netlist at $(GLS_NETLIST), run make synth"; exit 1)
-	$(IVERILOG) -g2012 -o $(BUILD)/gls/$(GLS_X_TB).vvp -s $(GLS_X_TB) rtl/common/ura_pkg.sv \
-		-f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $(GLS_NETLIST) dv/gls/$(GLS_X_TB).sv
-	$(VVP) -n $(BUILD)/gls/$(GLS_X_TB).vvp | tee $(GLS_X_LOG)
+$(GLS_X_WIRING): rtl/ura_top.sv
+	mkdir -p $(dir $@)
+	sed -e '/^#($$/,/^) ($$/c\(' -e '/^  ura_fmt #($$/,/^  ) u_fmt ($$/c\  ura_fmt u_fmt (' $< > $@
+
+gls-x: $(GLS_CELLS) $(GLS_X_WIRING)
+	@for netlist in $(GLS_NETLISTS); do test -f $$netlist || { echo "no netlist at $$netlist"; exit 1; }; done
+	$(IVERILOG) -g2012 -o $(GLS_X_LOG:.log=.vvp) -s $(GLS_X_TB) $(GLS_X_RTL) \
+		-f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $(GLS_NETLISTS) dv/gls/$(GLS_X_TB).sv
+	$(VVP) -n $(GLS_X_LOG:.log=.vvp) | tee $(GLS_X_LOG)
 	grep -q '^PASS' $(GLS_X_LOG)
 
 # Murphi protocol models, outside CI
