@@ -172,29 +172,46 @@ $(GLS_CELLS): $(CELL_V)/sg13g2_stdcell.v
 # each from its own make -C syn netlist TOP=<unit>, and the rest of both
 # adapters is RTL without their checkers.
 #
-# Every unit module of the netlist is verilated on its own as a hierarchical
-# block, shared by both adapters, so Verilator's memory goes by the largest
-# unit and not by the whole design. The model is built in a second step,
-# because Verilator's own build verilates every block twice at once under -j.
-GLS_UNITS ?=
-GLS_NETLISTS = $(if $(GLS_UNITS),$(foreach unit,$(GLS_UNITS),$(call gls_netlist,$(unit))),$(GLS_NETLIST))
+# Every unit netlist is verilated on its own into a library, which both
+# adapters share and later builds reuse. Verilator's hierarchical mode would
+# do the same, but its first pass reads the whole design and held 8 GB on the
+# seven unit netlists. The ura_top netlist is split into one file per module.
+GLS_UNIT ?=
+GLS_UNITS ?= $(GLS_UNIT)
+GLS_BLOCKS = $(or $(GLS_UNITS),$(GLS_KEEP))
+GLS_SPLIT := $(BUILD)/gls/top
+GLS_LIB_DIR = $(BUILD)/gls/$(if $(GLS_UNITS),unit,top_lib)
+gls_source = $(if $(GLS_UNITS),$(call gls_netlist,$(1)),$(GLS_SPLIT)/$(1).v)
+GLS_LIBS = $(foreach unit,$(GLS_BLOCKS),$(GLS_LIB_DIR)/$(unit)/lib$(unit).a)
 GLS_RTL = $(shell sh syn/expand_filelist.sh $(RTL_F) | \
 	$(if $(GLS_UNITS),grep -v $(foreach unit,$(GLS_UNITS),-e '/$(unit)\.sv$$'),grep '_pkg\.sv$$'))
 GLS_TB_FILES = $(shell grep -v -e '^dv/tb/ura_tb_cover\.sv$$' \
 	$(if $(GLS_UNITS),$(foreach unit,$(GLS_UNITS),-e '^dv/sva/$(unit)_checker\.sv$$'),-e '^dv/sva/') $(TB_F))
-GLS_BLOCKS = $(or $(GLS_UNITS),$(GLS_KEEP))
 GLS_SUFFIX = $(subst $(eval) ,,$(patsubst ura_%,_%,$(GLS_UNITS)))
 GLS_DIR = $(BUILD)/gls/tb$(GLS_SUFFIX)
+GLS_VL_LIB = $(filter-out --binary --timing,$(VL_BASE)) --cc --build $(call opt_flags,$(GLS_OPT_CFLAGS))
 
-$(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLISTS) $(TB_DEPS)
+$(GLS_SPLIT)/ura_top.v: $(GLS_NETLIST)
 	mkdir -p $(dir $@)
-	(echo '`verilator_config'; printf 'hier_block -module "%s"\n' $(GLS_BLOCKS)) > $(dir $@)/hier.vlt
-	$(VERILATOR) $(filter-out --binary,$(VL_BASE)) --cc --exe --main --hierarchical $(dir $@)/hier.vlt --Mdir $(dir $@) \
-		--top-module tb_top -o Vtb_top -Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) \
-		$(CELL_V)/sg13g2_udp.v $(GLS_NETLISTS) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || \
-		(tail -40 $(dir $@)/build.log; exit 1)
-	$(MAKE) -C $(dir $@) -f Vtb_top_hier.mk -j $(JOBS) OPT_FAST=$(GLS_OPT_CFLAGS) OPT_GLOBAL=$(GLS_OPT_CFLAGS) OPT_SLOW=-O0 hier_build \
-		>> $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
+	awk -v dir=$(dir $@) '/^module /{ name = $$2; sub(/\(.*/, "", name); out = dir name ".v" } \
+		out != "" { print > out } /^endmodule/ { close(out); out = "" }' $<
+
+$(addprefix $(GLS_SPLIT)/,$(addsuffix .v,$(GLS_KEEP))): $(GLS_SPLIT)/ura_top.v
+
+define GLS_LIB
+$(GLS_LIB_DIR)/$(1)/lib$(1).a: $(call gls_source,$(1)) $(GLS_CELLS)
+	mkdir -p $$(dir $$@)
+	$(VERILATOR) $(GLS_VL_LIB) --lib-create $(1) --top-module $(1) --Mdir $$(dir $$@) -f $(MACRO_F) \
+		$(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $$< > $$(dir $$@)/build.log 2>&1 || (tail -40 $$(dir $$@)/build.log; exit 1)
+endef
+$(foreach unit,$(GLS_BLOCKS),$(eval $(call GLS_LIB,$(unit))))
+
+$(GLS_DIR)/Vtb_top: $(GLS_LIBS) $(if $(GLS_UNITS),,$(GLS_SPLIT)/ura_top.v) $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(GLS_OPT_CFLAGS)) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
+		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
+		$(if $(GLS_UNITS),,$(GLS_SPLIT)/ura_top.v) $(foreach unit,$(GLS_BLOCKS),$(GLS_LIB_DIR)/$(unit)/$(unit).sv) \
+		$(GLS_LIBS) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
 
 gls: $(GLS_DIR)/Vtb_top
 	$< +TEST=$(GLS_TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
@@ -203,6 +220,7 @@ gls: $(GLS_DIR)/Vtb_top
 # seven unit netlists (GLS_UNITS="$(GLS_KEEP)"), or on ura_rty alone
 # (GLS_UNITS=ura_rty). Icarus cannot evaluate the formatter image function, so
 # the RTL is read without the format parameters, which the netlist lacks too.
+GLS_NETLISTS = $(if $(GLS_UNITS),$(foreach unit,$(GLS_UNITS),$(call gls_netlist,$(unit))),$(GLS_NETLIST))
 GLS_X_WIRING := $(BUILD)/gls/ura_top_wiring.sv
 GLS_X_TB = tb_gls_reset$(if $(filter-out ura_rty,$(GLS_UNITS)),,$(if $(GLS_UNITS),_rty))
 GLS_X_RTL = rtl/common/ura_pkg.sv $(if $(filter-out ura_rty,$(GLS_UNITS)),$(GLS_X_WIRING))
