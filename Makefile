@@ -189,7 +189,9 @@ GLS_TB_FILES = $(shell grep -v -e '^dv/tb/ura_tb_cover\.sv$$' \
 	$(if $(GLS_UNITS),$(foreach unit,$(GLS_UNITS),-e '^dv/sva/$(unit)_checker\.sv$$'),-e '^dv/sva/') $(TB_F))
 GLS_SUFFIX = $(subst $(eval) ,,$(patsubst ura_%,_%,$(GLS_UNITS)))
 GLS_DIR = $(BUILD)/gls/tb$(GLS_SUFFIX)
-GLS_VL_LIB = $(filter-out --binary --timing,$(VL_BASE)) --cc --build $(call opt_flags,$(GLS_OPT_CFLAGS))
+# Verilator otherwise joins the C++ into one file per build job, and one such
+# file of the ura_prs netlist held 3.5 GB in the compiler for over 12 minutes
+GLS_VL_LIB = $(filter-out --binary --timing,$(VL_BASE)) --cc --build --output-groups 0 $(call opt_flags,$(GLS_OPT_CFLAGS))
 
 $(GLS_SPLIT)/ura_top.v: $(GLS_NETLIST)
 	mkdir -p $(dir $@)
@@ -211,7 +213,7 @@ $(GLS_DIR)/Vtb_top: $(GLS_LIBS) $(if $(GLS_UNITS),,$(GLS_SPLIT)/ura_top.v) $(TB_
 	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(GLS_OPT_CFLAGS)) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
 		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
 		$(if $(GLS_UNITS),,$(GLS_SPLIT)/ura_top.v) $(foreach unit,$(GLS_BLOCKS),$(GLS_LIB_DIR)/$(unit)/$(unit).sv) \
-		$(GLS_LIBS) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
+		$(abspath $(GLS_LIBS)) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
 
 gls: $(GLS_DIR)/Vtb_top
 	$< +TEST=$(GLS_TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2

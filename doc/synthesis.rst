@@ -627,25 +627,73 @@ reset that only the timing checks drive, and Icarus leaves those nets floating.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 45 55
 
    * - target
      - what it runs
    * - ``make gls``
      - the top-level testbench (``GLS_TEST``, default ``read_single``) with
-       both adapters built from the netlist of ``make synth``
-   * - ``make gls GLS_UNIT=ura_rty GLS_NETLIST=...``
-     - the same, with only that unit taken from the netlist and the rest of
-       both adapters from the RTL
+       both adapters built from the ``ura_top`` netlist of ``make synth``
+       (``GLS_NETLIST``)
+   * - ``make gls GLS_UNITS="ura_itg ura_rty"``
+     - the same, with only the listed units taken from their own netlists
+       (``make -C syn netlist TOP=<unit>``) and the rest of both adapters
+       from the RTL
    * - ``make gls-x``
      - Icarus Verilog reset check of the ``ura_top`` netlist (below)
-   * - ``make gls-x GLS_UNIT=ura_rty GLS_NETLIST=...``
+   * - ``make gls-x GLS_UNITS="<the seven units>"``
+     - the same check on the RTL of ``ura_top`` around the seven unit
+       netlists
+   * - ``make gls-x GLS_UNITS=ura_rty``
      - the same check on a ``ura_rty`` netlist alone
 
-The testbench reads only the packages of the RTL in the first form, and the
-checkers bound into the RTL are left out (in the second form only the checker
-of the netlist unit). The netlist has no ``FORMAT`` parameter, so it runs in
-the default format, and a test of the dense format does not apply.
+``GLS_UNIT=ura_rty`` is still accepted for one unit. The seven units are
+``ura_ports ura_vc ura_fmt ura_prs ura_itg ura_rty ura_lan``, the modules that
+``make synth`` keeps. With all of them from their own netlists around the RTL
+of ``ura_top``, which only wires them, both adapters are netlists throughout,
+so the units can be checked before the whole-design run has finished. Note
+that these netlists are not the same cells as the units inside the ``ura_top``
+netlist, because a unit run gives every port the 30% input or output delay.
+
+The testbench reads only the packages of the RTL. The checkers bound into the
+RTL are left out, except those of the units that stay RTL. The testbench cover
+module reads RTL signals of the retry and lane units and is always left out.
+The netlist has no ``FORMAT`` parameter, so it runs in the default format, and
+a test of the dense or sequenced format does not apply.
+
+Building a netlist model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit netlist is verilated on its own into a library (``--lib-create``) in
+``build/gls/unit/<unit>``, or in ``build/gls/top_lib/<unit>`` for the units of
+the ``ura_top`` netlist, which is first split into one file per module. Both
+adapters share the library, and every later build that lists the unit reuses
+it. The testbench build reads only a small wrapper per unit. The C++ of the
+netlists and the testbench is compiled at ``-O0`` (``GLS_OPT_CFLAGS``),
+because a gate-level test runs for microseconds and the compile dominates.
+
+Two simpler ways did not fit the machine:
+
+* Verilator's hierarchical mode (``hier_block`` for each unit) does the same
+  split inside one run, but its first pass elaborates the whole design and
+  stays in memory while the units are verilated. On the seven unit netlists it
+  held 8 GB, and the run was stopped. Its own build also verilates each unit
+  twice at once under ``-j``, so the ``ura_itg`` run below, the one made in
+  this mode, built the model in a second step.
+* Verilator joins the C++ into one file per build job unless
+  ``--output-groups 0`` is given. One such file of the ``ura_prs`` netlist held
+  3.5 GB in the compiler for over 12 minutes, so the library builds turn
+  grouping off.
+
+Verilation is single-threaded and is the slow step. On a machine with a load
+of about 20 on 8 cores, ``ura_prs`` (116,000 cells) took 16 minutes and
+2.4 GB, and ``ura_ports`` (297,000 cells) had not finished after 40 minutes at
+2.5 GB. A whole-design model therefore takes well over an hour to build, and
+about 250 MB of C++ if the 18 MB of ``ura_itg`` (53,000 cells) scales with the
+cell count.
+
+Reset check
+~~~~~~~~~~~
 
 ``make gls-x`` starts every flop and every SRAM word at X, holds ``rst_n`` low
 for 8 cycles, releases it and clocks 400 cycles at 64 MHz. All inputs are held
@@ -658,26 +706,85 @@ sequence number and its credit block in the same way, with the lanes active.
 With ``+no_reset`` the testbench never asserts ``rst_n``, and the check must
 fail. We use it to show that X reaches the checked outputs at all.
 
+Icarus cannot evaluate the formatter image function of ``ura_fmt_rom_pkg``, so
+for the seven-unit form the RTL of ``ura_top`` is copied into ``build/gls``
+without its format parameters, which the netlist of ``ura_fmt`` does not have
+either.
+
+Results
+~~~~~~~
+
+The ``ura_top`` netlist is the one of the whole-design run on commit
+``e1a5eed``, copied into ``build/syn/ura_top`` (88 MB of Verilog, about 739,000
+cell instances). The unit netlists of ``ura_fmt``, ``ura_itg``, ``ura_prs``
+and ``ura_ports`` come from unit runs on RTL that is unchanged at that commit,
+and those of ``ura_rty``, ``ura_lan`` and ``ura_vc`` from
+``make -C syn netlist TOP=<unit>`` on that commit. Times are wall clock on the
+shared machine, and memory is the largest single process
+(``/usr/bin/time -v``). Every ``make gls`` run is seed 1.
+
 .. list-table::
    :header-rows: 1
-   :widths: 42 20 38
+   :widths: 28 24 28 20
 
-   * - run
+   * - target
      - netlist
      - result
-   * - ``make gls-x GLS_UNIT=ura_rty``
-     - ``ura_rty`` as synthesized
-     - pass, 3,980 checks over 398 cycles, none unknown
+     - build time, memory
+   * - ``make gls-x``
+     - ``ura_top``
+     - pass, 7,164 checks over 398 cycles, none unknown
+     - 4 min 17 s, 6.1 GB
    * - the same with ``+no_reset``
-     - ``ura_rty`` as synthesized
+     - ``ura_top``
+     - fails as it must, 6,368 of 7,164 checks unknown
+     - the same build, run 2 min 12 s, 2.1 GB
+   * - ``make gls-x GLS_UNITS="<the seven units>"``
+     - seven unit netlists, ``ura_top`` RTL
+     - pass, 7,164 checks over 398 cycles, none unknown
+     - 6 min 0 s, 6.0 GB
+   * - the same with ``+no_reset``
+     - seven unit netlists, ``ura_top`` RTL
+     - fails as it must, 6,368 of 7,164 checks unknown
+     - the same build, run 2 min 27 s, 2.1 GB
+   * - ``make gls-x GLS_UNITS=ura_rty``
+     - ``ura_rty``
+     - pass, 3,980 checks over 398 cycles, none unknown
+     - 4 s, 0.1 GB
+   * - the same with ``+no_reset``
+     - ``ura_rty``
      - fails as it must, 1,194 of 3,980 checks unknown
-   * - ``make gls GLS_UNIT=ura_rty``, ``read_single``, seed 1
-     - ``ura_rty`` as synthesized, both adapters
+     - 4 s, 0.1 GB
+   * - ``make gls GLS_UNITS=ura_itg``, ``read_single``
+     - ``ura_itg``, both adapters
      - pass
-   * - the same build, ``nak_oldest_wrap``, ``replay_timeout`` and
-       ``nak_during_replay``, seed 1 each
-     - ``ura_rty`` as synthesized, both adapters
-     - pass (63, 3 and 79 flits replayed from A to B)
+     - 16 min 32 s, 1.2 GB (hierarchical mode)
+   * - ``make gls GLS_UNITS=ura_rty``, ``read_single``
+     - ``ura_rty``, both adapters
+     - pass
+     - 40 s for the library, 5 min 43 s for the testbench, 2.0 GB
+   * - ``make gls``
+     - ``ura_top``
+     - not run, see below
+     -
+   * - ``make gls GLS_UNITS="<the seven units>"``
+     - seven unit netlists
+     - not run, see below
+     -
+
+In every reset run the data outputs ``s_axi_rdata``, ``m_axi_wdata``,
+``m_axis_tdata``, ``msg_out_data`` and ``apb_prdata`` still held X bits at the
+end. They are not checked. ``apb_prdata`` is the read data register of the
+register block, which has no reset and is loaded at each APB setup, so it
+holds X until the first access.
+
+``make gls`` was not run on the ``ura_top`` netlist or on the seven unit
+netlists, because their libraries could not be built in the time left. Of the
+seven unit libraries only ``ura_rty`` was finished, ``ura_prs`` was verilated
+and part compiled, ``ura_ports`` was still verilating, and the other four were
+not started. Of the units of the ``ura_top`` netlist only ``ura_rty`` was
+built. ``make gls`` with one unit as a netlist was run for ``ura_itg`` and
+``ura_rty`` only. No gate-level test has failed so far.
 
 What was not run
 ----------------
@@ -691,9 +798,5 @@ started, and neither were the sub-module runs meant for ``ura_prs``,
 available on a shared machine. There was no typical corner, no IR drop
 analysis, no metal fill, and no DRC or LVS in KLayout.
 
-The whole-design netlist was not available in time, so ``make gls`` and
-``make gls-x`` were not run on ``ura_top``. A build of ``make gls`` on it would
-also be large: the Verilator model of the 4,400-cell ``ura_rty`` netlist alone
-is 3 MB of C++, and ``ura_top`` has about 160 times as many cells. The reset
-check and the top-level tests above were run with only ``ura_rty`` as a
-netlist.
+The gate-level runs that were not done are listed at the end of `Gate-level
+checks`_.
