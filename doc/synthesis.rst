@@ -711,8 +711,8 @@ for the seven-unit form the RTL of ``ura_top`` is copied into ``build/gls``
 without its format parameters, which the netlist of ``ura_fmt`` does not have
 either.
 
-Results
-~~~~~~~
+Gate-level results
+~~~~~~~~~~~~~~~~~~
 
 The ``ura_top`` netlist is the one of the whole-design run on commit
 ``e1a5eed``, copied into ``build/syn/ura_top`` (88 MB of Verilog, about 739,000
@@ -758,19 +758,61 @@ shared machine, and memory is the largest single process
    * - ``make gls GLS_UNITS=ura_itg``, ``read_single``
      - ``ura_itg``, both adapters
      - pass
-     - 16 min 32 s, 1.2 GB (hierarchical mode)
+     - 16 min 32 s, 1.2 GB in hierarchical mode, 3 min 19 s and 1.8 GB
+       for the testbench with the library
    * - ``make gls GLS_UNITS=ura_rty``, ``read_single``
      - ``ura_rty``, both adapters
      - pass
-     - 40 s for the library, 5 min 43 s for the testbench, 2.0 GB
-   * - ``make gls``
-     - ``ura_top``
-     - not run, see below
-     -
+     - 5 min 43 s, 2.0 GB for the testbench
+   * - ``make gls GLS_UNITS=ura_fmt``, ``read_single``
+     - ``ura_fmt``, both adapters
+     - pass
+     - 4 min 7 s, 1.9 GB for the testbench
+   * - ``make gls GLS_UNITS=ura_prs``, ``read_single``
+     - ``ura_prs``, both adapters
+     - pass
+     - 4 min 26 s, 1.7 GB for the testbench
+   * - ``make gls GLS_UNITS="ura_vc ura_fmt ura_prs ura_itg ura_rty"``,
+       ``read_single``
+     - five unit netlists, ``ura_ports``, ``ura_lan`` and ``ura_top`` RTL
+     - pass
+     - 3 min 56 s, 1.6 GB for the testbench
    * - ``make gls GLS_UNITS="<the seven units>"``
      - seven unit netlists
      - not run, see below
      -
+   * - ``make gls``
+     - ``ura_top``
+     - not run, see below
+     -
+
+The libraries are built once per netlist, before the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - unit netlist
+     - cells
+     - library build
+   * - ``ura_rty``
+     - 7,400
+     - 40 s
+   * - ``ura_itg``, ``ura_fmt``
+     - 53,000, 63,000
+     - 11 min 49 s for the two side by side, 1.2 GB
+   * - ``ura_vc``
+     - 86,000
+     - 7 min 59 s, 1.7 GB
+   * - ``ura_prs``
+     - 116,000
+     - 16 min and 2.4 GB to verilate, then 28 min on one job to compile
+   * - ``ura_lan``
+     - 116,000
+     - LAN_TIME
+   * - ``ura_ports``
+     - 297,000
+     - stopped after 40 minutes of verilation at 2.5 GB
 
 In every reset run the data outputs ``s_axi_rdata``, ``m_axi_wdata``,
 ``m_axis_tdata``, ``msg_out_data`` and ``apb_prdata`` still held X bits at the
@@ -779,12 +821,12 @@ register block, which has no reset and is loaded at each APB setup, so it
 holds X until the first access.
 
 ``make gls`` was not run on the ``ura_top`` netlist or on the seven unit
-netlists, because their libraries could not be built in the time left. Of the
-seven unit libraries only ``ura_rty`` was finished, ``ura_prs`` was verilated
-and part compiled, ``ura_ports`` was still verilating, and the other four were
-not started. Of the units of the ``ura_top`` netlist only ``ura_rty`` was
-built. ``make gls`` with one unit as a netlist was run for ``ura_itg`` and
-``ura_rty`` only. No gate-level test has failed so far.
+netlists, because the ``ura_ports`` library, and for ``ura_top`` every library
+but that of ``ura_rty``, could not be built in the time left. The closest run
+is the five-unit one, with ``ura_ports`` and ``ura_lan`` from the RTL.
+``ura_ports`` and ``ura_vc`` were never a netlist in a test on their own, and
+``read_single`` is the only test that ran on any netlist. No gate-level test
+has failed so far.
 
 What was not run
 ----------------
