@@ -772,11 +772,24 @@ shared machine, and memory is the largest single process
      - ``ura_prs``, both adapters
      - pass
      - 4 min 26 s, 1.7 GB for the testbench
+   * - ``make gls GLS_UNITS=ura_vc``, ``read_single``
+     - ``ura_vc``, both adapters
+     - pass
+     - 3 min 44 s, 1.8 GB for the testbench
    * - ``make gls GLS_UNITS="ura_vc ura_fmt ura_prs ura_itg ura_rty"``,
        ``read_single``
      - five unit netlists, ``ura_ports``, ``ura_lan`` and ``ura_top`` RTL
      - pass
      - 3 min 56 s, 1.6 GB for the testbench
+   * - ``make gls GLS_UNITS=ura_lan``, ``read_single``
+     - ``ura_lan``, both adapters
+     - fails, known issue below
+     - 4 min 0 s, 1.7 GB for the testbench
+   * - ``make gls GLS_UNITS="ura_vc ura_fmt ura_prs ura_itg ura_rty ura_lan"``,
+       ``read_single``
+     - six unit netlists, ``ura_ports`` and ``ura_top`` RTL
+     - fails in the same way as ``ura_lan`` alone
+     - 3 min 11 s, 1.7 GB for the testbench
    * - ``make gls GLS_UNITS="<the seven units>"``
      - seven unit netlists
      - not run, see below
@@ -809,7 +822,7 @@ The libraries are built once per netlist, before the testbench.
      - 16 min and 2.4 GB to verilate, then 28 min on one job to compile
    * - ``ura_lan``
      - 116,000
-     - LAN_TIME
+     - 19 min 33 s, 2.4 GB, with a second compile job for the last objects
    * - ``ura_ports``
      - 297,000
      - stopped after 40 minutes of verilation at 2.5 GB
@@ -823,10 +836,21 @@ holds X until the first access.
 ``make gls`` was not run on the ``ura_top`` netlist or on the seven unit
 netlists, because the ``ura_ports`` library, and for ``ura_top`` every library
 but that of ``ura_rty``, could not be built in the time left. The closest run
-is the five-unit one, with ``ura_ports`` and ``ura_lan`` from the RTL.
-``ura_ports`` and ``ura_vc`` were never a netlist in a test on their own, and
-``read_single`` is the only test that ran on any netlist. No gate-level test
-has failed so far.
+is the five-unit one that passed, with ``ura_ports`` and ``ura_lan`` from the
+RTL.
+``ura_ports`` was never a netlist in a test, and ``read_single`` is the only
+test that ran on any netlist.
+
+Known issue: with the ``ura_lan`` netlist in both adapters, ``read_single``
+seed 1 fails. The testbench locks on the alignment markers from B, but at
+beat 533 of the B-to-A direction the B transmitter sends a training or idle
+beat where the next marker is due, so it has left the flit framing, which
+this test does not allow. The test is not a known issue of the RTL
+regression, but the RTL run was not repeated here. The first signal that
+differs from the RTL was not found, and the library wrapper, which is new in
+these runs, has not been ruled out as the cause. Every other unit passed with
+the same wrapper, and the reset check with the ``ura_lan`` netlist in place
+passed.
 
 What was not run
 ----------------
