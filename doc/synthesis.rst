@@ -847,10 +847,10 @@ beat 533 of the B-to-A direction the B transmitter sends a training or idle
 beat where the next marker is due, so it has left the flit framing, which
 this test does not allow. The same build fails at the same beat with seed 2,
 and with ``+verilator+rand+reset+0`` and ``+1`` in place of ``+2``. The test
-is not a known issue of the RTL
-regression, but the RTL run was not repeated here. The first signal that
-differs from the RTL was not found, and the library wrapper, which is new in
-these runs, has not been ruled out as the cause. Every other unit passed with
+is not a known issue of the RTL regression, but the RTL run was not repeated
+here. The first signal that differs from the RTL was not found, and the
+library wrapper, which is new in these runs, has not been ruled out as the
+cause. Every other unit passed with
 the same wrapper, and the reset check with the ``ura_lan`` netlist in place
 passed.
 
