@@ -152,8 +152,11 @@ pnr:
 PDK_ROOT ?= /opt/pdk
 IVERILOG ?= iverilog
 VVP ?= vvp
-GLS_NETLIST ?= $(BUILD)/syn/ura_top/results/ihp-sg13g2/ura_top/base/1_2_yosys.v
+gls_netlist = $(BUILD)/syn/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
+GLS_NETLIST ?= $(call gls_netlist,ura_top)
+GLS_KEEP := ura_ports ura_vc ura_fmt ura_prs ura_itg ura_rty ura_lan
 GLS_TEST ?= read_single
+GLS_OPT_CFLAGS ?= -O0
 CELL_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CELLS := $(BUILD)/gls/sg13g2_stdcell_functional.v
 
@@ -162,34 +165,78 @@ $(GLS_CELLS): $(CELL_V)/sg13g2_stdcell.v
 	sed -e '/^\s*specify/,/^\s*endspecify/d' -e 's/delayed_//g' $< > $@
 
 # Both adapters of the top-level testbench run as netlists. The testbench
-# reads only the packages of the RTL, the checkers bound into the RTL are left
-# out, and the FORMAT parameter has no pin on the netlist, which keeps the
-# default format. With GLS_UNIT set (GLS_UNIT=ura_rty), only that unit is a
-# netlist and the rest of both adapters is RTL, without that unit's checker.
+# reads only the packages of the RTL, the checkers bound into the RTL and the
+# cover module, which reads RTL signals, are left out, and the FORMAT
+# parameter has no pin on the netlist, which keeps the default format. With
+# GLS_UNITS set (GLS_UNITS="ura_itg ura_rty"), only those units are netlists,
+# each from its own make -C syn netlist TOP=<unit>, and the rest of both
+# adapters is RTL without their checkers.
+#
+# Every unit netlist is verilated on its own into a library, which both
+# adapters share and later builds reuse. Verilator's hierarchical mode would
+# do the same, but its first pass reads the whole design and held 8 GB on the
+# seven unit netlists. The ura_top netlist is split into one file per module.
 GLS_UNIT ?=
-GLS_RTL = $(if $(GLS_UNIT),$(shell sh syn/expand_filelist.sh $(RTL_F) | \
-	grep -v '/$(GLS_UNIT)\.sv$$'),$(shell sh syn/expand_filelist.sh $(RTL_F) | grep '_pkg\.sv$$'))
-GLS_TB_FILES = $(shell grep -v $(if $(GLS_UNIT),'^dv/sva/$(GLS_UNIT)_checker\.sv$$','^dv/sva/') $(TB_F))
-GLS_DIR = $(BUILD)/gls/tb$(if $(GLS_UNIT),_$(GLS_UNIT))
+GLS_UNITS ?= $(GLS_UNIT)
+GLS_BLOCKS = $(or $(GLS_UNITS),$(GLS_KEEP))
+GLS_SPLIT := $(BUILD)/gls/top
+GLS_LIB_DIR = $(BUILD)/gls/$(if $(GLS_UNITS),unit,top_lib)
+gls_source = $(if $(GLS_UNITS),$(call gls_netlist,$(1)),$(GLS_SPLIT)/$(1).v)
+GLS_LIBS = $(foreach unit,$(GLS_BLOCKS),$(GLS_LIB_DIR)/$(unit)/lib$(unit).a)
+GLS_RTL = $(shell sh syn/expand_filelist.sh $(RTL_F) | \
+	$(if $(GLS_UNITS),grep -v $(foreach unit,$(GLS_UNITS),-e '/$(unit)\.sv$$'),grep '_pkg\.sv$$'))
+GLS_TB_FILES = $(shell grep -v -e '^dv/tb/ura_tb_cover\.sv$$' \
+	$(if $(GLS_UNITS),$(foreach unit,$(GLS_UNITS),-e '^dv/sva/$(unit)_checker\.sv$$'),-e '^dv/sva/') $(TB_F))
+GLS_SUFFIX = $(subst $(eval) ,,$(patsubst ura_%,_%,$(GLS_UNITS)))
+GLS_DIR = $(BUILD)/gls/tb$(GLS_SUFFIX)
+# Verilator otherwise joins the C++ into one file per build job, and one such
+# file of the ura_prs netlist held 3.5 GB in the compiler for over 12 minutes
+GLS_VL_LIB = $(filter-out --binary --timing,$(VL_BASE)) --cc --build --output-groups 0 $(call opt_flags,$(GLS_OPT_CFLAGS))
 
-$(GLS_DIR)/Vtb_top: $(GLS_CELLS) $(GLS_NETLIST) $(TB_DEPS)
+$(GLS_SPLIT)/ura_top.v: $(GLS_NETLIST)
 	mkdir -p $(dir $@)
-	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(TB_OPT_CFLAGS)) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
+	awk -v dir=$(dir $@) '/^module /{ name = $$2; sub(/\(.*/, "", name); out = dir name ".v" } \
+		out != "" { print > out } /^endmodule/ { close(out); out = "" }' $<
+
+$(addprefix $(GLS_SPLIT)/,$(addsuffix .v,$(GLS_KEEP))): $(GLS_SPLIT)/ura_top.v
+
+define GLS_LIB
+$(GLS_LIB_DIR)/$(1)/lib$(1).a: $(call gls_source,$(1)) $(GLS_CELLS)
+	mkdir -p $$(dir $$@)
+	$(VERILATOR) $(GLS_VL_LIB) --lib-create $(1) --top-module $(1) --Mdir $$(dir $$@) -f $(MACRO_F) \
+		$(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $$< > $$(dir $$@)/build.log 2>&1 || (tail -40 $$(dir $$@)/build.log; exit 1)
+endef
+$(foreach unit,$(GLS_BLOCKS),$(eval $(call GLS_LIB,$(unit))))
+
+$(GLS_DIR)/Vtb_top: $(GLS_LIBS) $(if $(GLS_UNITS),,$(GLS_SPLIT)/ura_top.v) $(TB_DEPS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(GLS_OPT_CFLAGS)) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
 		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
-		$(GLS_NETLIST) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
+		$(if $(GLS_UNITS),,$(GLS_SPLIT)/ura_top.v) $(foreach unit,$(GLS_BLOCKS),$(GLS_LIB_DIR)/$(unit)/$(unit).sv) \
+		$(abspath $(GLS_LIBS)) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
 
 gls: $(GLS_DIR)/Vtb_top
 	$< +TEST=$(GLS_TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-# The reset check runs on ura_top, or with GLS_UNIT=ura_rty on that unit alone
-GLS_X_TB = tb_gls_reset$(if $(GLS_UNIT),_$(patsubst ura_%,%,$(GLS_UNIT)))
-GLS_X_LOG = $(BUILD)/gls/$(GLS_X_TB).log
+# The reset check runs on the ura_top netlist, on ura_top's RTL around the
+# seven unit netlists (GLS_UNITS="$(GLS_KEEP)"), or on ura_rty alone
+# (GLS_UNITS=ura_rty). Icarus cannot evaluate the formatter image function, so
+# the RTL is read without the format parameters, which the netlist lacks too.
+GLS_NETLISTS = $(if $(GLS_UNITS),$(foreach unit,$(GLS_UNITS),$(call gls_netlist,$(unit))),$(GLS_NETLIST))
+GLS_X_WIRING := $(BUILD)/gls/ura_top_wiring.sv
+GLS_X_TB = tb_gls_reset$(if $(filter-out ura_rty,$(GLS_UNITS)),,$(if $(GLS_UNITS),_rty))
+GLS_X_RTL = rtl/common/ura_pkg.sv $(if $(filter-out ura_rty,$(GLS_UNITS)),$(GLS_X_WIRING))
+GLS_X_LOG = $(BUILD)/gls/reset$(GLS_SUFFIX).log
 
-gls-x: $(GLS_CELLS)
-	@test -f $(GLS_NETLIST) || (echo "no netlist at $(GLS_NETLIST), run make synth"; exit 1)
-	$(IVERILOG) -g2012 -o $(BUILD)/gls/$(GLS_X_TB).vvp -s $(GLS_X_TB) rtl/common/ura_pkg.sv \
-		-f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $(GLS_NETLIST) dv/gls/$(GLS_X_TB).sv
-	$(VVP) -n $(BUILD)/gls/$(GLS_X_TB).vvp | tee $(GLS_X_LOG)
+$(GLS_X_WIRING): rtl/ura_top.sv
+	mkdir -p $(dir $@)
+	sed -e '/^#($$/,/^) ($$/c\(' -e '/^  ura_fmt #($$/,/^  ) u_fmt ($$/c\  ura_fmt u_fmt (' $< > $@
+
+gls-x: $(GLS_CELLS) $(GLS_X_WIRING)
+	@for netlist in $(GLS_NETLISTS); do test -f $$netlist || { echo "no netlist at $$netlist"; exit 1; }; done
+	$(IVERILOG) -g2012 -o $(GLS_X_LOG:.log=.vvp) -s $(GLS_X_TB) $(GLS_X_RTL) \
+		-f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $(GLS_NETLISTS) dv/gls/$(GLS_X_TB).sv
+	$(VVP) -n $(GLS_X_LOG:.log=.vvp) | tee $(GLS_X_LOG)
 	grep -q '^PASS' $(GLS_X_LOG)
 
 # Murphi protocol models, outside CI
