@@ -368,7 +368,7 @@ The following is not built yet.
 
 * Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
-* Payload from a peer that is still ACTIVE can lock 4 or more lanes of a recovering receiver with training words, and with the locked bit set in them it can also show the peer as locked. The receiver would then go on to DESKEW with those lanes alone, and the direction could come back narrower than its good lanes allow. This follows from the lock rules and has not been run.
+* Payload from a peer that is still ACTIVE can lock 4 or more lanes of a recovering receiver with training words, and with the locked bit set in them it also shows the peer as locked. The receiver then goes on to DESKEW while the peer has sent no training word. The top-level test ``forged_lock_recovery`` does this on an 8-lane link with lanes 1 to 4 forged: depending on where the request falls in the marker period, the peer meets deskew words at its marker beat and goes DOWN, or the two sides wait in DESKEW and RECOVERY until the training timeout. On a 16-lane link the sender's window of 63 unacknowledged flits ended the forged run after at most 41 beats, short of the 67 cycles a lock needs, so every 16-lane round recovered. A likely fix is to hold every lane set in RECOVERY for ``marker_interval`` + 64 beats, as a set of fewer than 4 lanes is held now, at the cost of one marker period per recovery.
 
 Verification
 ------------
