@@ -36,5 +36,8 @@ export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_corners.tcl
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))repair.tcl
 
-# IO pins away from the SRAM columns
+# IO pins on two layers per edge, away from the SRAM columns, and a keep-out
+# band along the pin edges
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
 export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))io_place.tcl
