@@ -81,9 +81,16 @@ submodules: snapshot
 	test -s $(SYN_BUILD)/submodules_stat.txt
 
 # Layout of one module in build/pnr/<module>. Without TOP the modules of
-# PNR_MODULES are laid out in turn, smallest first.
-PNR_MODULES ?= ura_rty ura_itg ura_fmt ura_vc
+# PNR_MODULES are laid out in turn, smallest first. The parser, the lanes and
+# the ports are over the size we lay out whole, so their largest sub-modules
+# stand in for them. The ports sub-modules come last, in the order of their
+# expected size, because they have not been counted.
+PNR_PORTS_MODULES := ura_prt_sub_read ura_prt_mgr_read ura_prt_sub_write ura_prt_mgr_write \
+	ura_prt_regs ura_prt_strm_out ura_prt_strm_in
+PNR_MODULES ?= ura_lan_rx_lane ura_rty ura_lan_health ura_lan_tx ura_prs_fifo ura_itg \
+	ura_fmt ura_vc $(PNR_PORTS_MODULES)
 PNR_BUILD = $(REPO)/build/pnr/$(TOP)
+PNR_STEP ?= finish
 PNR_ARGS = TOP=$(TOP) FLOW_CONFIG=pnr.mk SYN_BUILD=$(PNR_BUILD) \
 	SNAPSHOT=/tmp/ura_pnr_snapshot_$(TOP) NUM_CORES=$(NUM_CORES)
 
@@ -105,10 +112,11 @@ layout-resume:
 	$(ORFS) finish
 	$(PYTHON) $(SYN_DIR)/pnr_report.py $(SYN_BUILD)
 
+# PNR_STEP=place stops after placement, for a quick look at pins and density
 layout: snapshot
 	rm -rf $(SYN_BUILD)/results $(SYN_BUILD)/logs $(SYN_BUILD)/reports $(SYN_BUILD)/objects
-	$(ORFS) finish
-	$(PYTHON) $(SYN_DIR)/pnr_report.py $(SYN_BUILD)
+	$(ORFS) $(PNR_STEP)
+	$(if $(filter finish,$(PNR_STEP)),$(PYTHON) $(SYN_DIR)/pnr_report.py $(SYN_BUILD))
 
 clean:
 	rm -rf $(SYN_BUILD) $(SNAPSHOT)
