@@ -417,18 +417,21 @@ the time we have, so we lay it out unit by unit. Each run places and routes one
 module on its own, with its own SRAM macros where it has them, from the same
 configuration and constraints as synthesis. A unit of up to about 80,000 cells
 is laid out whole. A larger unit (``ura_prs``, ``ura_lan``, ``ura_ports``) is
-meant to be laid out as its largest sub-modules, each under that size. From the
-repository root::
+laid out as its largest sub-modules, each under that size (see `Modules laid
+out`_). From the repository root::
 
    make pnr TOP=ura_rty
    make pnr
+   make pnr TOP=ura_rty PNR_STEP=place
 
 The first lays out one module in ``build/pnr/ura_rty``. Any module of the file
 lists can be named, and the file list that holds it is read behind
 ``rtl/common/common.f``. A sub-module laid out alone keeps its default
 parameters, which may differ from those it gets inside its unit. The second
-lays out ``ura_rty``, ``ura_itg``, ``ura_fmt`` and ``ura_vc`` in turn, smallest
-first. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
+lays out every module of ``PNR_MODULES`` in ``syn/Makefile`` in turn, smallest
+first. The third stops after placement, which takes about 6 minutes on
+``ura_rty`` and is what we use to check pins and cell density before a full
+run. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
 finished step. Each run ends with ``syn/pnr_report.py``, which reads the
 flow's reports and prints the cells, macros, area, utilization, worst setup and
 hold slack at each corner, router DRC count and unrouted nets of the module. It
@@ -465,9 +468,13 @@ is one configuration for every run.
    * - ``PDN_TCL``
      - ``syn/pdn.tcl``
      - platform grid plus the SRAM straps (below)
+   * - ``IO_PLACER_H``, ``IO_PLACER_V``
+     - Metal3 and Metal5, Metal2 and Metal4
+     - two pin layers on every edge (below)
    * - ``PRE_IO_PLACEMENT_TCL``
      - ``syn/io_place.tcl``
-     - IO pins away from the SRAM columns (below)
+     - IO pins away from the SRAM columns and spread along the free edges,
+       and a keep-out band along the pin edges (below)
    * - ``POST_PDN_TCL``
      - ``syn/pdn_check.tcl``
      - ``check_power_grid`` on ``VDD`` and ``VSS``, which the flow leaves out
@@ -495,9 +502,23 @@ and shares the spare height of a column out between the channels under the
 macros, with at least 40 um per channel (68 um on ``ura_rty``). Because a pin
 on the edges beside the macro field could reach the logic only through those
 channels, ``syn/io_place.tcl`` keeps the IO pins off the left edge and off the
-top and bottom edges up to 40 um past the macros, and places them at
-single-track spacing on the rest. Without it, 1,466 of the 2,212 pins of
-``ura_rty`` were placed beside the macros.
+top and bottom edges up to 40 um past the macros. Without it, 1,466 of the
+2,212 pins of ``ura_rty`` were placed beside the macros. A unit without macros
+uses all four edges.
+
+``ura_rty`` has 2,211 ports and ``ura_itg`` 2,076, and the pin placer puts each
+pin as close to its logic as the slots allow. With one layer per edge at
+single-track spacing, the fifth ``ura_rty`` run got 1,505 pins on every Metal3
+track of the right edge from y = 225 um to 951 um, and the detailed router could not clear the
+shorts between them (see `Layout results`_). The pins now go on two layers per
+edge, Metal3 and Metal5 on the left and right edges and Metal2 and Metal4 on
+the top and bottom. ``syn/io_place.tcl`` sets the spacing on each layer to the
+widest of 2, 3 or 4 tracks that still leaves about a quarter of the slots free,
+so the pins spread along the free edges with at least one free track between
+two pins of a layer. If the placer finds no room at that spacing it is retried
+one track narrower. The script also puts a placement blockage 20 um wide along
+every pin edge inside the core, so the pin wires can fan out and change layer
+before they meet the first cells.
 
 The SRAM macros bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` up as vertical
 Metal4 bars. ``VDD!`` covers the lower 60% of the macro and ``VDDARRAY!`` the
@@ -515,6 +536,74 @@ On ``ura_rty`` that was 1,226 failing hold endpoints after the clock tree, down
 to -1.09 ns, and the repair stopped at the default cap of 20% of the instance
 count with -0.73 ns left. ``syn/repair.tcl`` raises the cap to 60%. No timing
 exception was added.
+
+Modules laid out
+~~~~~~~~~~~~~~~~
+
+The cell counts of the units are those of `Units on their own`_. A sub-module
+has no library-cell count of its own yet, so we estimate it from its generic
+gates (including its own sub-modules) times the unit's ratio of library cells
+to generic gates, which is 2.06 for ``ura_prs`` and 1.65 for ``ura_lan``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 38 38
+
+   * - unit
+     - cells
+     - laid out
+     - not laid out
+   * - ``ura_rty``
+     - 7,383
+     - whole, with its 8 macros
+     -
+   * - ``ura_itg``
+     - 53,319
+     - whole
+     -
+   * - ``ura_fmt``
+     - 63,026
+     - whole
+     -
+   * - ``ura_vc``
+     - 86,252
+     - whole, with its 25 macros
+     -
+   * - ``ura_prs``
+     - 116,014
+     - ``ura_prs_fifo`` (about 49,000 cells)
+     - the unit's own logic (about 29,000), the window shift
+       ``ura_prs_window`` (about 8,500), the eight ``ura_prs_field``
+       extractors (about 3,400 each) and the length field shift
+   * - ``ura_lan``
+     - 116,308
+     - ``ura_lan_tx`` (about 29,000), ``ura_lan_health`` (about 8,500) and
+       ``ura_lan_rx_lane`` (about 2,100, one of 18)
+     - the own logic of ``ura_lan_rx`` (about 39,000), its ``ura_lan_map``
+       and ``ura_lan_ctrl``
+   * - ``ura_ports``
+     - 296,543
+     - ``ura_prt_sub_read``, ``ura_prt_mgr_read``, ``ura_prt_sub_write``,
+       ``ura_prt_mgr_write``, ``ura_prt_regs``, ``ura_prt_strm_out`` and
+       ``ura_prt_strm_in``, sizes not measured
+     - the unit's own logic and ``ura_prt_msg`` (two 64-bit register slices)
+
+We take ``ura_vc`` whole although it is 8% over 80,000 cells. Its sub-modules
+are queues of at most 4,200 generic gates each, whose default parameters (8
+bits wide) match none of their instances, and the unit's own logic (4,260
+generic gates) is larger than any of them. ``ura_lan_rx`` is about 87,000
+cells by the estimate above, over the limit, so its health monitor and one
+receive lane stand in for it. The window shift and the field extractors of the parser are
+purely combinational and have no clock port. Laid out alone, every path in
+them would run from port to port within 40% of the cycle, which they never see
+between the parser's flops, so they are not in the list.
+
+The ports sub-modules were chosen from the RTL, because the generic synthesis
+of the ports never finished. They are the eight sub-modules of ``ura_ports``
+except the message front end. Each one must be counted by ``make -C syn netlist
+TOP=<module>`` before its layout, and one over 80,000 cells must be split
+further. None was counted, because the layout runs held the cores during the
+time we had.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -565,10 +654,61 @@ had no overflow on any layer (Metal3 at 32% usage, the highest).
      - -0.137 ns after 250 repair passes, from -0.42 ns on 490 endpoints
        (SRAM data pins again)
 
-The fourth run had not reached detailed routing when these notes were
-written, so there is no DRC count, no unrouted net count and no slack after
-extraction for any module yet. ``syn/pnr_report.py`` prints them once the run
-is finished and fails until then.
+The tightest setup paths of ``ura_rty`` ran from an input port through the
+unit to an output port, such as ``lan_all_active`` to ``rty_itg_flit_t3``,
+which leaves 6.25 ns for the logic and wires of the unit between the two 30%
+budgets. After the clock tree that path held four hold delay cells (2.6 ns),
+put there for the hold checks of the SRAM inputs that shared its nets, and
+only 7 logic levels. The runs above are of the RTL before the replay buffer
+request register. Since then no input port reaches a macro pin and
+``lan_all_active`` no longer reaches ``rty_itg_flit_t3``.
+
+The fifth run, by ``make pnr TOP=ura_rty``, is the first on the request-register
+RTL, 7,383 cells and the eight macros. After the clock tree the worst setup
+slack was +0.31 ns at the slow corner with no failing endpoint, and the hold
+repair found 1,622 endpoints to fix and added 2,411 hold buffers, most of them
+on the flop-to-macro nets. The global route had no overflow on any layer
+(13.9% of the routing resources used), but the repair after global routing
+stopped on a router error (GRT-0183, heap underflow during 3D maze routing on
+one net). The run was resumed from the clock tree with
+``SKIP_INCREMENTAL_REPAIR=1``, which leaves out that repair. In detailed
+routing the violations fell from 17,328 after the first iteration to 1,345
+after the twelfth, at about 3 minutes an iteration, and that routing was
+stopped in the thirteenth.
+
+The report of the eleventh iteration lists 1,607 violations, 1,296 shorts and
+311 spacing violations on Metal2 to Metal5. 1,570 of them lie at x = 1,225 um
+or more, in the last 16 um of the core and the 18 um between the core and the
+right die edge, mostly between y = 350 um and 850 um. Their nets are port nets
+such as ``rty_prs_payload_r4`` and ``itg_rty_flit_r4``. That edge held 1,505
+pins on every Metal3 track from y = 225 um to 951 um, while the placed cells
+kept away from it (108 of 10,859 within 41 um of the core edge, most of the
+logic between x = 800 um and 1,100 um). The router therefore had no free track
+beside a pin to leave it, and we do not expect more iterations to clear these
+violations. The new pin placement above is the fix.
+
+``make pnr TOP=ura_rty PNR_STEP=place`` with the new pin placement put the
+pins 3 tracks apart on each layer (3,064 slots for 2,211 pins). The 1,530 pins
+of the right edge now cover y = 2 um to 1,152 um, 1.44 um apart on each of the
+two layers. No cell was placed in the keep-out band. The wire length after
+detailed placement grew by 12% (1.18 m against 1.05 m), and the worst setup
+slack estimate after detailed placement is 1.53 ns (1.62 ns in the fifth run).
+
+The flow's ``place`` target on ``syn/pnr.mk`` with ``TOP=ura_itg``, which has no
+macros, placed its 2,076 pins 4 tracks apart on all four edges (6,272 slots),
+again with no cell in the band. Its worst setup slack estimate after
+detailed placement is -0.47 ns on 16 endpoints, all on the encoder path from
+``rty_itg_flit_t3`` to ``itg_lan_flit_t3``, which is combinational and so has
+6.25 ns between the two 30% budgets. That path has 10 logic levels (9 XNOR
+gates and a multiplexer), and its first gates are the smallest size driving
+slews of up to 1.6 ns. A ``repair_timing -setup`` on that placement, run by
+hand in OpenROAD with placement parasitics (the clock tree step of a full run
+does the same repair), took it to +0.005 ns with 16 buffers and one resized
+cell. The margin is thin, so this is the path to watch in the
+``ura_itg`` run.
+
+The detailed routing of the fifth run was started again from its global route
+at 07:27 UTC with the old pins, in a separate clone. RTY3_STATUS
 
 .. list-table::
    :header-rows: 1
@@ -579,42 +719,16 @@ is finished and fails until then.
      - result
    * - ``ura_rty``
      - ``make pnr TOP=ura_rty``
-     - not finished, best figures as in the table above (hold still
-       negative in the global route repair)
+     - RTY_RESULT
    * - ``ura_itg``
      - ``make pnr TOP=ura_itg``
+     - ITG_RESULT
+   * - ``ura_fmt``, ``ura_vc``
+     - ``make pnr TOP=<unit>``
      - not run
-   * - ``ura_fmt``
-     - ``make pnr TOP=ura_fmt``
-     - not run
-   * - ``ura_vc``
-     - ``make pnr TOP=ura_vc``
-     - not run
-   * - ``ura_prs``, ``ura_lan``, ``ura_ports``
+   * - sub-modules of ``ura_prs``, ``ura_lan`` and ``ura_ports``
      - ``make pnr TOP=<sub-module>``
-     - not run, and the sub-modules have not been chosen
-
-The tightest setup paths of ``ura_rty`` ran from an input port through the
-unit to an output port, such as ``lan_all_active`` to ``rty_itg_flit_t3``,
-which leaves 6.25 ns for the logic and wires of the unit between the two 30%
-budgets. After the clock tree that path held four hold delay cells (2.6 ns),
-put there for the hold checks of the SRAM inputs that shared its nets, and
-only 7 logic levels. The layout runs above are of the RTL before the replay
-buffer request register. Since then no input port reaches a macro pin and
-``lan_all_active`` no longer reaches ``rty_itg_flit_t3``, and a fifth run was made on that RTL by
-``make pnr TOP=ura_rty``.
-
-The fifth run placed the request-register RTL, 7,383 cells and the eight
-macros. After the clock tree the worst setup slack was +0.31 ns at the slow
-corner with no failing endpoint, and the hold repair found 1,622 endpoints
-to fix and added 2,411 hold buffers, most of them on the flop-to-macro nets.
-The global route had no overflow on any layer (13.9% of the routing
-resources used), but the repair after global routing stopped on a router
-error (GRT-0183, heap underflow during 3D maze routing on one net). The run
-was resumed from the clock tree with ``SKIP_INCREMENTAL_REPAIR=1``, which
-leaves out that repair, and was still in detailed routing (about 2,000
-violations left after the second pass) when these notes were written. Its
-final slack, DRC count and unrouted nets are therefore not known.
+     - not run
 
 Gate-level checks
 -----------------
