@@ -708,7 +708,10 @@ cell. The margin is thin, so this is the path to watch in the
 ``ura_itg`` run.
 
 The detailed routing of the fifth run was started again from its global route
-at 07:27 UTC with the old pins, in a separate clone. RTY3_STATUS
+at 07:27 UTC with the old pins, in a separate clone. Its first iteration ended
+at 08:08 UTC with the same 17,328 violations as before, and it was still
+routing when these notes were written. A second full run of ``ura_rty`` with
+the new pins, the last one we allow that module, goes after ``ura_itg``.
 
 .. list-table::
    :header-rows: 1
@@ -719,10 +722,11 @@ at 07:27 UTC with the old pins, in a separate clone. RTY3_STATUS
      - result
    * - ``ura_rty``
      - ``make pnr TOP=ura_rty``
-     - RTY_RESULT
+     - not finished, still in detailed routing with the old pins (1,345
+       violations after twelve iterations in the earlier pass)
    * - ``ura_itg``
      - ``make pnr TOP=ura_itg``
-     - ITG_RESULT
+     - not started, because only one layout runs at a time
    * - ``ura_fmt``, ``ura_vc``
      - ``make pnr TOP=<unit>``
      - not run
