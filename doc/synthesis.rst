@@ -711,7 +711,12 @@ The detailed routing of the fifth run was started again from its global route
 at 07:27 UTC with the old pins, in a separate clone. Its first iteration ended
 at 08:08 UTC with the same 17,328 violations as before, and it was still
 routing when these notes were written. A second full run of ``ura_rty`` with
-the new pins, the last one we allow that module, goes after ``ura_itg``.
+the new pins, the last one we allow that module, goes after ``ura_itg``. It
+keeps the repair after global routing. The GRT-0183 error is a router fault
+that has been reported upstream on this platform (OpenROAD issue 10273), so
+if it comes back the run is resumed with ``SKIP_INCREMENTAL_REPAIR=1`` as
+before, and its slack after extraction then carries no repair with routed
+parasitics.
 
 .. list-table::
    :header-rows: 1
