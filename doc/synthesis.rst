@@ -715,7 +715,7 @@ the new pins, the last one we allow that module, goes after ``ura_itg``. It
 keeps the repair after global routing. The GRT-0183 error is a router fault
 that has been reported upstream on this platform (OpenROAD issue 10273), so
 if it comes back the run is resumed with ``SKIP_INCREMENTAL_REPAIR=1`` as
-before, and its slack after extraction then carries no repair with routed
+before. Its final slack is then reached without the repair on global route
 parasitics.
 
 .. list-table::
