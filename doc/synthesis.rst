@@ -583,9 +583,9 @@ to generic gates, which is 2.06 for ``ura_prs`` and 1.65 for ``ura_lan``.
        and ``ura_lan_ctrl``
    * - ``ura_ports``
      - 296,543
-     - ``ura_prt_sub_read``, ``ura_prt_mgr_read``, ``ura_prt_sub_write``,
-       ``ura_prt_mgr_write``, ``ura_prt_regs``, ``ura_prt_strm_out`` and
-       ``ura_prt_strm_in``, sizes not measured
+     - ``ura_prt_strm_out``, ``ura_prt_mgr_read``, ``ura_prt_sub_read``,
+       ``ura_prt_sub_write``, ``ura_prt_mgr_write``, ``ura_prt_regs`` and
+       ``ura_prt_strm_in``, cell counts not measured
      - the unit's own logic and ``ura_prt_msg`` (two 64-bit register slices)
 
 We take ``ura_vc`` whole although it is 8% over 80,000 cells. Its sub-modules
@@ -598,12 +598,59 @@ purely combinational and have no clock port. Laid out alone, every path in
 them would run from port to port within 40% of the cycle, which they never see
 between the parser's flops, so they are not in the list.
 
-The ports sub-modules were chosen from the RTL, because the generic synthesis
-of the ports never finished. They are the eight sub-modules of ``ura_ports``
-except the message front end. Each one must be counted by ``make -C syn netlist
-TOP=<module>`` before its layout, and one over 80,000 cells must be split
-further. None was counted, because the layout runs held the cores during the
-time we had.
+The generic synthesis of the ports never finished, so their sub-modules were
+chosen from an elaboration of ``ura_ports`` with Yosys, run by hand
+(``read_slang`` with the hierarchy kept, ``proc``, ``stat -width``), which takes
+20 seconds. The unit has no logic of its own outside its eight sub-modules.
+Summing the flop bits and the widths of the other word-level cells gives the
+table below. These are not gates, and a rotator or a wide multiplexer becomes
+many more gates than its width, but every sub-module except the message front
+end is of the same order, about 30,000 to 46,000 bits against 279,000 for the
+unit. Scaled to the unit's 296,543 cells, each would be about 32,500 to
+49,000 cells. Each one must still be counted by ``make -C syn netlist TOP=<module>``
+before its layout, and one over 80,000 cells must be split further. None was
+counted, because the layout runs held the cores during the time we had.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - sub-module
+     - flop bits
+     - other cell bits
+     - instance
+   * - ``ura_prt_strm_in``
+     - 5,734
+     - 40,124
+     - ``u_strm_in``
+   * - ``ura_prt_regs``
+     - 6,967
+     - 35,385
+     - ``u_regs``
+   * - ``ura_prt_mgr_write``
+     - 1,867
+     - 38,628
+     - ``u_mgr_write``
+   * - ``ura_prt_sub_write``
+     - 1,617
+     - 38,663
+     - ``u_sub_write``
+   * - ``ura_prt_sub_read``
+     - 1,522
+     - 38,005
+     - ``u_sub_read``
+   * - ``ura_prt_mgr_read``
+     - 1,519
+     - 37,854
+     - ``u_mgr_read``
+   * - ``ura_prt_strm_out``
+     - 1,286
+     - 29,331
+     - ``u_strm_out``
+   * - ``ura_prt_msg``
+     - 262
+     - 440
+     - ``u_msg``
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -83,10 +83,10 @@ submodules: snapshot
 # Layout of one module in build/pnr/<module>. Without TOP the modules of
 # PNR_MODULES are laid out in turn, smallest first. The parser, the lanes and
 # the ports are over the size we lay out whole, so their largest sub-modules
-# stand in for them. The ports sub-modules come last, in the order of their
-# expected size, because they have not been counted.
-PNR_PORTS_MODULES := ura_prt_sub_read ura_prt_mgr_read ura_prt_sub_write ura_prt_mgr_write \
-	ura_prt_regs ura_prt_strm_out ura_prt_strm_in
+# stand in for them. The ports sub-modules come last, ranked by the flop and
+# word-level cell bits of their elaborated RTL, because they have no cell count.
+PNR_PORTS_MODULES := ura_prt_strm_out ura_prt_mgr_read ura_prt_sub_read ura_prt_sub_write \
+	ura_prt_mgr_write ura_prt_regs ura_prt_strm_in
 PNR_MODULES ?= ura_lan_rx_lane ura_rty ura_lan_health ura_lan_tx ura_prs_fifo ura_itg \
 	ura_fmt ura_vc $(PNR_PORTS_MODULES)
 PNR_BUILD = $(REPO)/build/pnr/$(TOP)
