@@ -429,7 +429,8 @@ lists can be named, and the file list that holds it is read behind
 ``rtl/common/common.f``. A sub-module laid out alone keeps its default
 parameters, which may differ from those it gets inside its unit. The second
 lays out every module of ``PNR_MODULES`` in ``syn/Makefile`` in turn, smallest
-first. The third stops after placement, which takes about 6 minutes on
+first, with the ports sub-modules last because they have no cell count. The
+third stops after placement, which takes about 6 minutes on
 ``ura_rty`` and is what we use to check pins and cell density before a full
 run. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
 finished step. Each run ends with ``syn/pnr_report.py``, which reads the
