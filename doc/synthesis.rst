@@ -543,8 +543,8 @@ Modules laid out
 
 The cell counts of the units are those of `Units on their own`_. A sub-module
 has no library-cell count of its own yet, so we estimate it from its generic
-gates (including its own sub-modules) times the unit's ratio of library cells
-to generic gates, which is 2.06 for ``ura_prs`` and 1.65 for ``ura_lan``.
+gates in ``make -C syn submodules TOP=<unit>`` (including its own
+sub-modules) times the unit's ratio of library cells to generic gates, which is 2.06 for ``ura_prs`` and 1.65 for ``ura_lan``.
 
 .. list-table::
    :header-rows: 1
