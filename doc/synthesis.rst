@@ -430,9 +430,8 @@ lists can be named, and the file list that holds it is read behind
 parameters, which may differ from those it gets inside its unit. The second
 lays out every module of ``PNR_MODULES`` in ``syn/Makefile`` in turn, smallest
 first, with the ports sub-modules last because they have no cell count. The
-third stops after placement, which takes about 6 minutes on
-``ura_rty`` and is what we use to check pins and cell density before a full
-run. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
+third stops after placement, which takes about 6 minutes on ``ura_rty`` and is
+what we use to check pins and cell density before a full run. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
 finished step. Each run ends with ``syn/pnr_report.py``, which reads the
 flow's reports and prints the cells, macros, area, utilization, worst setup and
 hold slack at each corner, router DRC count and unrouted nets of the module. It
@@ -504,14 +503,15 @@ macros, with at least 40 um per channel (68 um on ``ura_rty``). Because a pin
 on the edges beside the macro field could reach the logic only through those
 channels, ``syn/io_place.tcl`` keeps the IO pins off the left edge and off the
 top and bottom edges up to 40 um past the macros. Without it, 1,466 of the
-2,212 pins of ``ura_rty`` were placed beside the macros. A unit without macros
+2,212 pins of ``ura_rty`` (before its request register) were placed beside the
+macros. A unit without macros
 uses all four edges.
 
 ``ura_rty`` has 2,211 ports and ``ura_itg`` 2,076, and the pin placer puts each
 pin as close to its logic as the slots allow. With one layer per edge at
 single-track spacing, the fifth ``ura_rty`` run got 1,505 pins on every Metal3
-track of the right edge from y = 225 um to 951 um, and the detailed router could not clear the
-shorts between them (see `Layout results`_). The pins now go on two layers per
+track of the right edge from y = 225 um to 951 um, and the detailed router
+could not clear the shorts between them (see `Layout results`_). The pins now go on two layers per
 edge, Metal3 and Metal5 on the left and right edges and Metal2 and Metal4 on
 the top and bottom. ``syn/io_place.tcl`` sets the spacing on each layer to the
 widest of 2, 3 or 4 tracks that still leaves about a quarter of the slots free,
@@ -544,7 +544,8 @@ Modules laid out
 The cell counts of the units are those of `Units on their own`_. A sub-module
 has no library-cell count of its own yet, so we estimate it from its generic
 gates in ``make -C syn submodules TOP=<unit>`` (including its own
-sub-modules) times the unit's ratio of library cells to generic gates, which is 2.06 for ``ura_prs`` and 1.65 for ``ura_lan``.
+sub-modules) times the unit's ratio of library cells to generic gates, which
+is 2.06 for ``ura_prs`` and 1.65 for ``ura_lan``.
 
 .. list-table::
    :header-rows: 1
