@@ -726,8 +726,8 @@ after the twelfth, at about 3 minutes an iteration, and that routing was
 stopped in the thirteenth.
 
 The report of the eleventh iteration lists 1,607 violations, 1,296 shorts and
-311 spacing violations on Metal2 to Metal5. 1,570 of them lie at x = 1,225 um
-or more, in the last 16 um of the core and the 18 um between the core and the
+311 spacing violations on Metal2 to Metal5. Of these, 1,570 lie at
+x = 1,225 um or more, in the last 16 um of the core and the 18 um between the core and the
 right die edge, mostly between y = 350 um and 850 um. Their nets are port nets
 such as ``rty_prs_payload_r4`` and ``itg_rty_flit_r4``. That edge held 1,505
 pins on every Metal3 track from y = 225 um to 951 um, while the placed cells
@@ -749,12 +749,12 @@ again with no cell in the band. Its worst setup slack estimate after
 detailed placement is -0.47 ns on 16 endpoints, all on the encoder path from
 ``rty_itg_flit_t3`` to ``itg_lan_flit_t3``, which is combinational and so has
 6.25 ns between the two 30% budgets. That path has 10 logic levels (9 XNOR
-gates and a multiplexer), and its first gates are the smallest size driving
+gates and a multiplexer), and its first gates are of the smallest size, with
 slews of up to 1.6 ns. A ``repair_timing -setup`` on that placement, run by
 hand in OpenROAD with placement parasitics (the clock tree step of a full run
 does the same repair), took it to +0.005 ns with 16 buffers and one resized
-cell. The margin is thin, so this is the path to watch in the
-``ura_itg`` run.
+cell. The margin is thin, so this is the path to watch in the ``ura_itg``
+run.
 
 The detailed routing of the fifth run was started again from its global route
 at 07:27 UTC with the old pins, in a separate clone. Its first iteration ended
