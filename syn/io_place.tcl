@@ -14,7 +14,7 @@ foreach inst [$block getInsts] {
 }
 set pin_start [expr {$macro_right > 0 ? int($macro_right + 40.0) : 0}]
 
-# A unit has two to four thousand ports. Packed on every track of one layer
+# A unit has over two thousand ports. Packed on every track of one layer
 # next to their logic, they left no free track for a jog or via, and the
 # detailed router of ura_rty stalled on shorts beside the right edge. The pins
 # are therefore placed on two layers per edge (pnr.mk), at the widest spacing
