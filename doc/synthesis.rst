@@ -733,8 +733,7 @@ such as ``rty_prs_payload_r4`` and ``itg_rty_flit_r4``. That edge held 1,505
 pins on every Metal3 track from y = 225 um to 951 um, while the placed cells
 kept away from it (108 of 10,859 within 41 um of the core edge, most of the
 logic between x = 800 um and 1,100 um). The router therefore had no free track
-beside a pin to leave it, and we do not expect more iterations to clear these
-violations. The new pin placement above is the fix.
+beside a pin to leave it. The new pin placement above is the fix.
 
 ``make pnr TOP=ura_rty PNR_STEP=place`` with the new pin placement put the
 pins 3 tracks apart on each layer (3,064 slots for 2,211 pins). The 1,530 pins
@@ -757,8 +756,11 @@ cell. The margin is thin, so this is the path to watch in the ``ura_itg``
 run.
 
 The detailed routing of the fifth run was started again from its global route
-at 07:27 UTC with the old pins, in a separate clone. Its first iteration ended
-at 08:08 UTC with the same 17,328 violations as before, and it was still
+at 07:27 UTC with the old pins, in a separate clone. It repeated the earlier
+pass exactly, 17,328 violations after the first iteration and 1,345 after the
+twelfth, and went on to 1,293 and 1,082 after the thirteenth and fourteenth,
+at about 3 minutes an iteration once the machine was less loaded. The router
+stops after 64 iterations or when no violation is left, and it was still
 routing when these notes were written. A second full run of ``ura_rty`` with
 the new pins, the last one we allow that module, goes after ``ura_itg``. It
 keeps the repair after global routing. The GRT-0183 error is a router fault
@@ -776,8 +778,8 @@ parasitics.
      - result
    * - ``ura_rty``
      - ``make pnr TOP=ura_rty``
-     - not finished, still in detailed routing with the old pins (1,345
-       violations after twelve iterations in the earlier pass)
+     - not finished, in detailed routing with the old pins (1,082
+       violations after 14 iterations)
    * - ``ura_itg``
      - ``make pnr TOP=ura_itg``
      - not started, because only one layout runs at a time
