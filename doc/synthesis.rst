@@ -758,10 +758,11 @@ run.
 The detailed routing of the fifth run was started again from its global route
 at 07:27 UTC with the old pins, in a separate clone. It repeated the earlier
 pass exactly, 17,328 violations after the first iteration and 1,345 after the
-twelfth, and went on to 1,293 and 1,082 after the thirteenth and fourteenth,
-at about 3 minutes an iteration once the machine was less loaded. The router
-stops after 64 iterations or when no violation is left, and it was still
-routing when these notes were written. A second full run of ``ura_rty`` with
+twelfth, and went on down to 850 after the sixteenth, at about 3 minutes an
+iteration once the machine was less loaded. Of those 850, 824 still lie at
+x = 1,225 um or more, beside the pins. The router stops after 64 iterations or
+when no violation is left, and it was still routing when these notes were
+written. A second full run of ``ura_rty`` with
 the new pins, the last one we allow that module, goes after ``ura_itg``. It
 keeps the repair after global routing. The GRT-0183 error is a router fault
 that has been reported upstream on this platform (OpenROAD issue 10273), so
@@ -778,8 +779,8 @@ parasitics.
      - result
    * - ``ura_rty``
      - ``make pnr TOP=ura_rty``
-     - not finished, in detailed routing with the old pins (1,082
-       violations after 14 iterations)
+     - not finished, in detailed routing with the old pins (850 violations
+       after 16 iterations)
    * - ``ura_itg``
      - ``make pnr TOP=ura_itg``
      - not started, because only one layout runs at a time
