@@ -148,11 +148,11 @@ ports. Recovery checks at the ``RESET_B`` pins are listed on their own.
 Results
 -------
 
-Measured by ``make -C syn synth RTL_REV=c60ca77``, the commit before the
-parser, stream port and ``LANE_CORR`` changes, with the sharing pass still on.
-The first whole-design run on the later RTL is described under `Runs in
-progress`_. Cell counts and areas are from
-Yosys with the typical library, and the area includes the SRAM macros.
+Measured by ``make synth`` on ``e1a5eed``, the RTL of this release before the
+register file and stream output changes of rows 39 to 42 of the design
+review. The run took 86 minutes on 8 cores (71 in Yosys) and at most 3.1 GB.
+Cell counts and areas are from Yosys with the typical library, and the area
+includes the SRAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -166,89 +166,91 @@ Yosys with the typical library, and the area includes the SRAM macros.
      - WNS as synthesized (ns)
      - WNS buffered (ns)
    * - ``ura_ports``
-     - 316,456
-     - 4,070,000
-     - 26,235
+     - 296,522
+     - 3,750,000
+     - 22,157
      - 0
-     - -48.695
-     - -12.678
+     - -60.292
+     - -0.319
    * - ``ura_vc``
-     - 78,120
-     - 2,450,000
-     - 8,511
+     - 86,086
+     - 2,560,000
+     - 9,325
      - 25
-     - -29.237
-     - 9.343
+     - -47.028
+     - 9.705
    * - ``ura_fmt``
-     - 69,575
-     - 768,000
-     - 2,634
+     - 62,342
+     - 701,000
+     - 2,629
      - 0
-     - -55.378
-     - 5.000
+     - -99.257
+     - 6.036
    * - ``ura_prs``
-     - 106,711
-     - 1,700,000
-     - 4,251
+     - 117,728
+     - 1,660,000
+     - 5,178
      - 0
-     - -25.876
-     - 2.836
+     - -46.680
+     - 4.820
    * - ``ura_itg``
-     - 30,864
-     - 426,000
+     - 53,616
+     - 644,000
      - 1,126
      - 0
-     - -21.327
-     - 6.686
+     - -39.170
+     - 5.642
    * - ``ura_rty``
-     - 4,306
-     - 448,000
-     - 138
+     - 7,159
+     - 523,000
+     - 1,096
      - 8
-     - -23.812
-     - 8.858
+     - -44.246
+     - 8.479
    * - ``ura_lan``
-     - 112,748
-     - 1,650,000
-     - 9,979
+     - 115,909
+     - 1,610,000
+     - 10,141
      - 0
-     - -1.379
-     - 5.769
+     - -55.015
+     - 4.931
    * - output ports
      -
      -
      -
      -
-     - -25.106
-     - 4.400
+     - -42.509
+     - 4.772
    * - ``ura_top``
-     - 718,780
+     - 739,362
      - 11,500,000
-     - 52,874
+     - 51,652
      - 33
-     - -55.378
-     - -12.678
-
-Hold slack at the fast corner is 0.063 ns as synthesized and 0.254 ns after
-buffering. The ``rst_n`` recovery slack (10.1 ns) means little here, because
-the port has no driver and the reset net has no real buffer tree.
+     - -99.257
+     - -0.319
 
 As synthesized, the worst paths start at registers with thousands of loads
-(the link state into the formatter, the stream segment FIFO pointer into the
-chunker ring), which is a missing buffer tree. After buffering, one path
-fails: 1,024 ``LANE_CORR`` counter bits in ``u_ports/u_regs``, 246 cells and
-56 levels from ``itg_evt_q`` through 16 indexed adds per lane. Those adds are
-now a population count per lane, which has not been synthesized yet. The
-next worst buffered paths run from ``u_prs/frame_start_r5`` through the
-parser window into ``prs_vc_rec_r6`` (+2.84 ns), on the parser before its
-slot position moved into local flops.
+(the lanes link state into the formatter and the ports, a lanes deskew
+count), which is a missing buffer tree. After buffering, one group of paths
+fails, by 0.319 ns on 31 endpoints: the read data of the stream receive
+queue's SRAM (``u_vc/g_rx[5]``), valid 5.1 ns into the cycle at the slow
+corner, runs 5 cells through the queue's output select and then about 85
+cells (21 logic levels) through the stream output's unpacking and beat logic
+into ``m_axis_tuser`` and its neighbours. Neither unit sees this path alone,
+because each gets a 30% budget at the port between them. The stream output
+now registers every record in a slice first (design review row 42), which
+ends the SRAM path at the slice at about 5.7 ns and starts the beat logic at
+a flop. That change has not been synthesized yet.
 
-``sta_summary.txt`` also lists the worst path from each input bus. The
-transmit handshake input ``phy_tx_ready`` now reaches only the load enables
-of the lanes transmit registers, 5 logic levels deep (+8.71 ns buffered), so
-the packing window no longer sees it. The deepest input paths after
-buffering are from ``apb_paddr`` to ``apb_pslverr`` (+4.40 ns) and from
-``m_axis_tready`` into the stream output (+5.54 ns).
+The worst data hold slack at the fast corner is -0.274 ns, at the ``A_DIN``
+pins of the retry unit's SRAM macros, before and after buffering. Those pins
+are driven by flops, so the hold buffers the layout adds sit on
+flop-to-macro nets with plenty of setup slack. The ``rst_n`` removal slack is
++0.184 ns after buffering. The deepest input-to-output paths after buffering
+are from ``apb_pstrb`` and ``apb_pwdata`` to ``apb_pslverr`` (+5.03 ns and
++5.08 ns) and from ``apb_paddr`` (+4.77 ns). The deepest input-to-register
+paths are from ``s_axis_tkeep`` into the stream segment FIFO (+0.907 ns, 25
+levels) and from ``m_axis_tready`` into the stream output (+2.349 ns).
 
 Units on their own
 ------------------
@@ -396,18 +398,16 @@ the sub-modules but do not add up to the table above.
    * - ``ura_lan``
      - ``u_rx`` 23,901, ``u_tx`` 16,619, ``u_rx.u_health`` 5,129, each of the 18 ``u_rx.g_lane[i].u_rx_lane`` about 1,290
 
-Runs on the current RTL
------------------------
+Earlier runs
+------------
 
-The whole design has not been synthesized on the current RTL. A run of
-``make -C syn synth`` on ``05ad41e`` stopped after 55 minutes in the Yosys
-sharing pass, which is now turned off (``-noshare``). Two later runs with
-``-noshare`` were stopped before they wrote a netlist, one inside ABC and one
-killed for memory. A run on ``efe21af``, started after the seven units on a
-machine shared with simulation and layout runs, was still in technology
-mapping after an hour, when these notes were written. The figures of the
-whole design in Results above are therefore those of ``c60ca77``, and the
-per-unit table above is the current timing estimate.
+Four earlier whole-design runs on later RTL than ``c60ca77`` wrote no
+netlist. A run on ``05ad41e`` stopped after 55 minutes in the Yosys sharing
+pass, which is now turned off (``-noshare``). Two later runs were stopped
+before they wrote a netlist, one inside ABC and one killed for memory, and a
+run on ``efe21af`` on a machine shared with simulation and layout runs was
+still in technology mapping after an hour. The run above is the first on the
+released RTL.
 
 Layout
 ------
