@@ -8,7 +8,8 @@ review of the plan added rows 10 to 14, and a code review of the first
 complete adapter added rows 15 to 22. A review of the adapter with every front
 end wired added rows 23 to 29, and a review of the coverage, formal, mutant
 and first layout work added rows 30 to 38. An audit of the documents against
-the RTL before release added rows 39 to 41.
+the RTL before release added rows 39 to 41, and the first whole-design
+timing run of that RTL added row 42.
 
 .. list-table::
    :header-rows: 1
@@ -437,3 +438,21 @@ the RTL before release added rows 39 to 41.
      - Such a write gets PSLVERR and changes nothing.
      - ports unit testbench (refused writes); ``csr_access``; the
        ``prs_table`` proof asserts the interval is never zero
+   * - 42
+     - The first whole-design timing run on the released RTL failed one path
+       group by 0.319 ns after buffering (31 endpoints): the stream receive
+       queue's SRAM read data, valid about 5.1 ns into the cycle at the slow
+       corner, ran through the queue's output select into the stream
+       output's unpacking and beat logic (21 logic levels). Each unit alone
+       met timing, because the unit runs give every port a 30% budget.
+     - medium
+     - The stream output registers every record in a two-record slice with
+       a flop ready, which empties at link-down. Lone stream records now reach
+       ``m_axis_tvalid`` 8 cycles after the PHY, at the bound, and goodput is
+       unchanged.
+     - ``make synth`` found the path; the fix has not been synthesized yet
+       (the slice input then ends at about 5.7 ns and its output starts at a
+       flop, by the arrival times of that run). ``latency_all_kinds``,
+       ``stream_goodput_16``, ``_8``, ``_4``, ``down_all_ports``; stream and
+       ports unit testbenches
+

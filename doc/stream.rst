@@ -301,17 +301,25 @@ A beat is sent from the front packet when more than 64 of its bytes are in
 packet's timestamp on every beat. A packet with no data bytes comes out as
 one beat with ``tlast`` and ``tkeep`` all zero.
 
+A record from the scheduler first enters a two-record register slice
+(``ura_prt_skid``), because the receive queue's SRAM read data arrives about
+5 ns into the cycle at the slow corner. The whole-design timing run found the
+unpacking and beat logic behind it 0.3 ns too slow for that, so the slice
+costs one cycle of receive latency and no throughput. Its ready is a flop
+output, and it empties at link-down.
+
 The record of the current cycle counts as being in the ring. The beat takes
 its first bytes from the ring at the read pointer and continues with the
 unpacked record, shifted up by the ring's fill, so the output register is
 loaded in the cycle of the record handshake. The record is still written to
 the ring whole, and the read pointer steps over the bytes that left in the
 beat. On an idle output the first beat is therefore on ``m_axis_tvalid`` one
-cycle after the handshake of the record that completes it. That is the record
+cycle after the record that completes it leaves the slice. That is the record
 with the end of a short packet, or the one that brings the 65th byte of a
 longer one, which is never its first record because a chunk with ``sop``
-holds at most 48 data bytes. With the receive path in front, the beat is
-valid 7 cycles after the flit with that record arrives from the PHY.
+holds at most 48 data bytes. With the receive path and the slice in front,
+the beat is valid 8 cycles after the flit with that record arrives from the
+PHY.
 
 .. list-table:: Output pipeline
    :header-rows: 1
@@ -319,12 +327,14 @@ valid 7 cycles after the flit with that record arrives from the PHY.
    * - cycle (record handshake = 0)
      - register
    * - 0
-     - ring write, packet tracking, and the beat from ring and record
+     - input slice
    * - 1
+     - ring write, packet tracking, and the beat from ring and record
+   * - 2
      - output register on ``m_axis``
 
-``prt_vc_strm_ready_r6`` comes from flops. A record that cannot be taken in
-its cycle waits in a one-record skid register, and the ready stays low while
+``prt_vc_strm_ready_r6`` is the slice's ready. A record leaving the slice
+that cannot be taken in its cycle waits in a one-record skid register, and the ready stays low while
 the skid is full. The skid is used only when the ring has no room for the
 record or a record that starts a packet finds both packet slots in use. The
 check for room counts the bytes that the ring alone is sure to send this
@@ -362,7 +372,7 @@ zero data byte (``tkeep`` 1), ``tlast`` set and the packet's timestamp on
 ``tuser``. ``strm_out_trunc`` pulses when that beat is loaded. Buffered bytes
 of the open packet are not sent, and packets that had not started on
 ``m_axis`` are dropped. ``strm_out_drops`` adds one in the first DOWN cycle
-if records or bytes were held, and one for each record dropped (taken while
+if records or bytes were held (the input slice included), and one for each record dropped (taken while
 DOWN, or continuing no open packet). A beat already waiting on ``m_axis_tvalid`` stays
 there until it is taken, as AXI4-Stream requires, and the closing beat
 follows it.

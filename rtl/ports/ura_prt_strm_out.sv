@@ -1,6 +1,7 @@
 // AXI4-Stream output: chunk records back to 64-byte beats
 //
-// Each record is unpacked into the bytes it adds to the open packet and the
+// Records from the receive queue pass a register slice first. Each record is
+// unpacked into the bytes it adds to the open packet and the
 // bytes of a packet it starts, with the timestamp taken out, and written into a
 // 128-byte ring. A beat leaves the front packet once more than 64 of its bytes
 // are in or its end has arrived, counting the record of the same cycle, so an
@@ -63,6 +64,31 @@ module ura_prt_strm_out
     end
   end
 
+  // Input slice
+  // The receive queue's SRAM read data arrives about 5 ns into the cycle at
+  // the slow corner, too late for the unpacking and beat logic behind it, so
+  // every record is registered here first. The slice empties at link-down,
+  // and what it held counts as held data.
+  logic slice_valid_r7;
+  logic slice_ready_r7;
+  ura_strm_rec_t slice_rec_r7;
+  logic [1:0] slice_count;
+
+  ura_prt_skid #(
+      .WIDTH($bits(ura_strm_rec_t))
+  ) u_in_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(vc_prt_strm_valid_r6),
+      .in_ready(prt_vc_strm_ready_r6),
+      .in_data(vc_prt_strm_rec_r6),
+      .out_valid(slice_valid_r7),
+      .out_ready(slice_ready_r7),
+      .out_data(slice_rec_r7),
+      .count(slice_count)
+  );
+
   // Record skid
   // The ready is a flop output, so a record that the ring cannot take in
   // its arrival cycle waits here and goes first once there is room.
@@ -73,10 +99,10 @@ module ura_prt_strm_out
   logic rec_done;
   ura_strm_rec_t rec;
 
-  assign prt_vc_strm_ready_r6 = run_q && !skid_valid_q;
-  assign rec_in_take = vc_prt_strm_valid_r6 && prt_vc_strm_ready_r6;
+  assign slice_ready_r7 = run_q && !skid_valid_q;
+  assign rec_in_take = slice_valid_r7 && slice_ready_r7 && !flush;
   assign rec_valid = skid_valid_q || rec_in_take;
-  assign rec = skid_valid_q ? skid_q : vc_prt_strm_rec_r6;
+  assign rec = skid_valid_q ? skid_q : slice_rec_r7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,7 +116,7 @@ module ura_prt_strm_out
 
   always_ff @(posedge clk) begin
     if (rec_in_take && !rec_done) begin
-      skid_q <= vc_prt_strm_rec_r6;
+      skid_q <= slice_rec_r7;
     end
   end
 
@@ -370,8 +396,9 @@ module ura_prt_strm_out
   logic held;
   logic rec_dropped;
 
-  assign held = skid_valid_q || pkt_a_q.valid;
-  assign rec_dropped = (flush && rec_in_take) || (rec_valid && !flush && orphan);
+  assign held = skid_valid_q || pkt_a_q.valid || (slice_count != '0);
+  assign rec_dropped = (flush && vc_prt_strm_valid_r6 && prt_vc_strm_ready_r6)
+      || (rec_valid && !flush && orphan);
   assign strm_out_drops = 2'(flush && held) + 2'(rec_dropped);
 
 endmodule

@@ -5,6 +5,7 @@ rtl/ports/ura_prt_strm_compact.sv
 rtl/ports/ura_prt_strm_ring.sv
 rtl/ports/ura_prt_strm_chunk.sv
 rtl/ports/ura_prt_strm_in.sv
+rtl/ports/ura_prt_skid.sv
 rtl/ports/ura_prt_strm_out.sv
 dv/sva/ura_fifo_checker.sv
 dv/sva/ura_strm_checker.sv

@@ -491,7 +491,7 @@ module tb_strm;
   longint unsigned probe_hop;
   longint unsigned probe_out;
   int probe_bytes;
-  localparam int unsigned OUT_LATENCY_LIMIT = 1;
+  localparam int unsigned OUT_LATENCY_LIMIT = 2;
 
   // Data bytes a record adds on an idle pair, where no record is a join
   function automatic int probe_rec_bytes(ura_strm_rec_t rec);
