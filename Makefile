@@ -164,6 +164,15 @@ $(GLS_CELLS): $(CELL_V)/sg13g2_stdcell.v
 	mkdir -p $(dir $@)
 	sed -e '/^\s*specify/,/^\s*endspecify/d' -e 's/delayed_//g' $< > $@
 
+# Verilator runs the reset flops on their own edge-triggered models instead of
+# the PDK primitive, whose table it evaluates out of order with the flops
+# that feed it (doc/synthesis.rst). Icarus keeps the PDK models.
+GLS_FLOPS := dv/gls/sg13g2_flops_verilator.v
+GLS_VL_CELLS := $(BUILD)/gls/sg13g2_stdcell_verilator.v
+
+$(GLS_VL_CELLS): $(GLS_CELLS)
+	awk '/^module sg13g2_dfrbpq?_[12] / { skip = 1 } !skip { print } /^endmodule/ { skip = 0 }' $< > $@
+
 # Both adapters of the top-level testbench run as netlists. The testbench
 # reads only the packages of the RTL, the checkers bound into the RTL and the
 # cover module, which reads RTL signals, are left out, and the FORMAT
@@ -201,17 +210,17 @@ $(GLS_SPLIT)/ura_top.v: $(GLS_NETLIST)
 $(addprefix $(GLS_SPLIT)/,$(addsuffix .v,$(GLS_KEEP))): $(GLS_SPLIT)/ura_top.v
 
 define GLS_LIB
-$(GLS_LIB_DIR)/$(1)/lib$(1).a: $(call gls_source,$(1)) $(GLS_CELLS)
+$(GLS_LIB_DIR)/$(1)/lib$(1).a: $(call gls_source,$(1)) $(GLS_VL_CELLS) $(GLS_FLOPS)
 	mkdir -p $$(dir $$@)
 	$(VERILATOR) $(GLS_VL_LIB) --lib-create $(1) --top-module $(1) --Mdir $$(dir $$@) -f $(MACRO_F) \
-		$(GLS_CELLS) $(CELL_V)/sg13g2_udp.v $$< > $$(dir $$@)/build.log 2>&1 || (tail -40 $$(dir $$@)/build.log; exit 1)
+		$(GLS_VL_CELLS) $(GLS_FLOPS) $(CELL_V)/sg13g2_udp.v $$< > $$(dir $$@)/build.log 2>&1 || (tail -40 $$(dir $$@)/build.log; exit 1)
 endef
 $(foreach unit,$(GLS_BLOCKS),$(eval $(call GLS_LIB,$(unit))))
 
 $(GLS_DIR)/Vtb_top: $(GLS_LIBS) $(if $(GLS_UNITS),,$(GLS_SPLIT)/ura_top.v) $(TB_DEPS)
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(GLS_OPT_CFLAGS)) --Mdir $(dir $@) --top-module tb_top -o Vtb_top \
-		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_CELLS) $(CELL_V)/sg13g2_udp.v \
+		-Wno-PINNOTFOUND $(GLS_RTL) -f $(MACRO_F) $(GLS_VL_CELLS) $(GLS_FLOPS) $(CELL_V)/sg13g2_udp.v \
 		$(if $(GLS_UNITS),,$(GLS_SPLIT)/ura_top.v) $(foreach unit,$(GLS_BLOCKS),$(GLS_LIB_DIR)/$(unit)/$(unit).sv) \
 		$(abspath $(GLS_LIBS)) $(GLS_TB_FILES) > $(dir $@)/build.log 2>&1 || (tail -40 $(dir $@)/build.log; exit 1)
 

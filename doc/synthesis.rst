@@ -672,6 +672,18 @@ it. The testbench build reads only a small wrapper per unit. The C++ of the
 netlists and the testbench is compiled at ``-O0`` (``GLS_OPT_CFLAGS``),
 because a gate-level test runs for microseconds and the compile dominates.
 
+The Verilator builds take the reset flops (``sg13g2_dfrbp_1``, ``_2`` and
+``sg13g2_dfrbpq_1``, ``_2``) from ``dv/gls/sg13g2_flops_verilator.v``, which
+models them with edge-triggered processes, and take the rest of the cells from
+the PDK copy (``build/gls/sg13g2_stdcell_verilator.v``). Verilator evaluates
+the PDK's ``ihp_dff_r`` primitive after the flops that feed it have taken the
+clock edge, so a value can pass two flops in one cycle. An eight-flop shift
+register of ``sg13g2_dfrbpq_1`` cells lost its data after the first flop in
+this way, and with the PDK models the ``ura_lan`` netlist locked its receive
+lanes 31 cycles before the RTL did in ``make gls GLS_UNITS=ura_lan``, after
+which ``read_single`` failed at beat 533. Icarus keeps the PDK models, so the
+reset check of ``make gls-x`` still starts every flop at X.
+
 Two simpler ways did not fit the machine:
 
 * Verilator's hierarchical mode (``hier_block`` for each unit) does the same
