@@ -9,7 +9,8 @@ complete adapter added rows 15 to 22. A review of the adapter with every front
 end wired added rows 23 to 29, and a review of the coverage, formal, mutant
 and first layout work added rows 30 to 38. An audit of the documents against
 the RTL before release added rows 39 to 41, and the first whole-design
-timing run of that RTL added row 42.
+timing run of that RTL added row 42. Row 43 came from a top-level test that
+forges locked training words in stream payload.
 
 .. list-table::
    :header-rows: 1
@@ -455,4 +456,20 @@ timing run of that RTL added row 42.
        flop, by the arrival times of that run). ``latency_all_kinds``,
        ``stream_goodput_16``, ``_8``, ``_4``, ``down_all_ports``; stream and
        ports unit testbenches
+   * - 43
+     - On an 8-lane link, stream payload from a peer still ACTIVE, whose flit
+       words 1 to 4 and 9 to 12 were training words with the locked bit set,
+       locked lanes 1 to 4 of a recovering receiver. After 63 cycles it took
+       that set, saw the peer as locked and went to DESKEW. The peer, which
+       had sent no training word, met deskew words at its marker beat and went
+       DOWN, or, with the request 184 beats after a marker, both sides waited
+       in DESKEW and RECOVERY until the training timeout.
+     - high
+     - Every lane set, not only one of fewer than 4 lanes, must hold for
+       ``MARKER_INTERVAL`` + 64 beats of its lanes before the receiver acts
+       on it. By then the peer's own training words have changed the set.
+       Each training and recovery takes about one marker period longer.
+     - ``forged_lock_recovery`` (8 and 16 lanes, every request offset, both
+       sides), ``notice_payload_all_beats``, ``peer_down_below_4``; lanes
+       unit testbench
 

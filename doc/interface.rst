@@ -611,13 +611,14 @@ another FEC mode sends both sides to DOWN, and ``ura_link_up`` with a new FEC
 mode while the link is up takes it DOWN first. A side that does not reach
 ACTIVE within ``TRAIN_TIMEOUT`` cycles goes to DOWN.
 
-A receiver in TRAIN or RECOVERY is left with fewer than 4 good lanes once a
-nonempty set of fewer than 4 usable locked lanes has stayed the same for
-``MARKER_INTERVAL`` + 64 beats, counted on the valid words of those lanes. The
-wait outlasts the flits that a peer still ACTIVE may send, whose payload can
-lock a few lanes. For example, at the reset interval and a beat every cycle, a
-receiver left with 3 lanes goes DOWN about 320 cycles after the third lane
-locked.
+A receiver in TRAIN or RECOVERY acts on a nonempty set of locked lanes only
+once it has stayed the same for ``MARKER_INTERVAL`` + 64 beats, counted on the
+valid words of those lanes. With 4 or more usable lanes it is then locked,
+and with fewer it is left with fewer than 4 good lanes. The wait outlasts the
+flits that a peer still ACTIVE may send, whose payload can lock lanes with
+training words. For example, at the reset interval and a beat every cycle, a
+receiver is locked, or left with 3 lanes goes DOWN, about 320 cycles after
+the last lane of its set locked.
 
 A side that goes DOWN from TRAIN, DESKEW, CONFIG or RECOVERY because its
 receiver is left with fewer than 4 good lanes, because of a FEC mode mismatch

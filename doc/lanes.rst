@@ -260,13 +260,13 @@ A receive lane locks after 4 good training words in a row, where good means the 
 The lane number must be k or 17-k on receive lane k.
 The first gives a straight lane and the second a reversed one (receive lane k carrying transmit lane 17-k).
 The orientation with more locked lanes wins, and failed lanes are left out.
-The receiver is locked once that set of lanes has stayed the same for 63 cycles and gives at least 4 usable lanes.
-The wait lets lanes that trail by the lane skew, and the spares, join the set.
-A set of fewer than 4 usable lanes must stay the same for ``marker_interval`` + 64 beats, counted on the valid words of its lanes, before the receiver gives up and goes DOWN.
+The receiver acts on a set of locked lanes only once the set has stayed the same for ``marker_interval`` + 64 beats, counted on the valid words of its lanes, and for at least 63 cycles.
+It is then locked if the set gives at least 4 usable lanes, and otherwise it gives up and goes DOWN.
 With no lane locked at all the receiver keeps waiting, as for a peer that has not been brought up yet, and only the training timeout takes it DOWN.
-This is because a peer that is still ACTIVE sends flits for up to one marker period after our training words reach it, and payload made of training words can lock a lane in that time.
-The margin covers both transmit drains, the four lock words, the channel and the pipeline, so by the end of the wait the peer's own training words have locked the other lanes and changed the set.
-For example, at the reset interval of 256 and full rate, a receiver left with 3 lanes goes DOWN about 320 cycles after the third lane locked.
+The wait is this long because a peer that is still ACTIVE sends flits for up to one marker period after our training words reach it, and payload made of training words, with the locked bit set, can lock lanes and show the peer as locked in that time.
+The margin covers both transmit drains, the four lock words, the channel and the pipeline, so by the end of the wait the peer's own training words have locked the other lanes and changed the set, which starts the wait again.
+It also lets lanes that trail by the lane skew, and the spares, join the set.
+For example, at the reset interval of 256 and full rate, a receiver is locked, or left with 3 lanes goes DOWN, about 320 cycles after the last lane of its set locked.
 The set and the orientation are frozen when TRAIN or RECOVERY ends and shown in ``lan_csr_status``.
 
 Deskew
@@ -368,7 +368,6 @@ The following is not built yet.
 
 * Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
-* Payload from a peer that is still ACTIVE can lock 4 or more lanes of a recovering receiver with training words, and with the locked bit set in them it also shows the peer as locked. The receiver then goes on to DESKEW while the peer has sent no training word. The top-level test ``forged_lock_recovery`` does this on an 8-lane link with lanes 1 to 4 forged: depending on where the request falls in the marker period, the peer meets deskew words at its marker beat and goes DOWN, or the two sides wait in DESKEW and RECOVERY until the training timeout. On a 16-lane link the sender's window of 63 unacknowledged flits ended the forged run after at most 41 beats, short of the 67 cycles a lock needs, so every 16-lane round recovered. A likely fix is to hold every lane set in RECOVERY for ``marker_interval`` + 64 beats, as a set of fewer than 4 lanes is held now, at the cost of one marker period per recovery.
 
 Verification
 ------------

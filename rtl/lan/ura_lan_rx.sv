@@ -221,10 +221,11 @@ module ura_lan_rx
   assign settled = (settle_q == '1);
 
   // A peer that is still ACTIVE sends flits for up to a marker period after
-  // our training words reach it, and their payload can lock a few lanes. We
-  // therefore give up on a set of fewer than 4 lanes only after it has held
-  // for a marker interval plus a margin, counted in beats of its lanes, by
-  // which time the peer's own training words have locked the rest.
+  // our training words reach it, and their payload can lock lanes, with the
+  // locked bit set. We therefore take a lane set, or give up on one of fewer
+  // than 4 lanes, only after it has held for a marker interval plus a margin,
+  // counted in beats of its lanes, by which time the peer's own training
+  // words have locked the rest.
   assign few_limit = URA_LAN_FEW_BITS'(csr_rx_marker_interval) +
       URA_LAN_FEW_BITS'(URA_LAN_FEW_MARGIN);
   assign few_waited = (few_beats_q >= few_limit);
@@ -259,7 +260,7 @@ module ura_lan_rx
           few_beats_q <= few_beats_q + 1'b1;
         end
       end
-      locked_q <= settled && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
+      locked_q <= settled && few_waited && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
       too_few_q <= settled && few_waited && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
       reversed_q <= orient_reversed;
       good_lanes_q <= lock_mask;
