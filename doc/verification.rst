@@ -1344,21 +1344,17 @@ Test plan
        end ACTIVE on both sides with no DOWN, at the full width with every
        lane good, and every transfer must be delivered. ``+FORGE_CONFIG``
        (0 to 3) and ``+FORGE_OFFSET`` pick a single case
-     - fails on seeds 1 and 2, a known issue. Every 16-lane case recovers at
-       full width. There the sender forged at most 41 beats in a row and 61
-       in all while the receiver recovered, about its window of 63
-       unacknowledged flits, which is less than the 4 lock words and 63
-       cycles that a lock needs. At 8 lanes a flit takes two beats, and the
-       receiver sets its locked bit 67 cycles after its first training word
-       and goes to DESKEW while the sender is still ACTIVE and has sent no
-       training word. The sender then meets deskew words at its marker beat
-       and goes DOWN (request at beats 1, 96, 160, 176 and 192). At beat 184
-       the sender enters RECOVERY just after, and 150,000 cycles later the
-       receiver still waits in DESKEW and the sender in RECOVERY (the
-       training timeout is 1,048,576 cycles at reset). Beats 200 and 216
-       recover. With ``+FORGE_UNLOCKED`` (locked bit clear in the forged
-       words) every 8-lane offset recovers on seed 1, although the receiver
-       still sets its locked bit before the sender has sent a training word.
+     - passes on seeds 1 and 2, every case recovering at full width. Before
+       the lanes unit held every lane set for a marker interval plus 64
+       beats (design review row 43), the 8-lane cases failed: the receiver
+       set its locked bit 67 cycles after its first training word and went
+       to DESKEW while the sender was still ACTIVE, so the sender met deskew
+       words at its marker beat and went DOWN, or, with the request at beat
+       184, both sides waited in DESKEW and RECOVERY for the training
+       timeout. On the 16-lane link the sender forged at most 41 beats in a
+       row, which its window of 63 unacknowledged flits limits, so those
+       cases recovered even then. ``+FORGE_UNLOCKED`` clears the locked bit
+       in the forged words, and
        ``+FORGE_TRACE`` prints each change of the word kind on both
        transmitters
 
