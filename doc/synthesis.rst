@@ -906,9 +906,10 @@ The ``ura_top`` netlist is the one of the whole-design run on commit
 cell instances). The unit netlists of ``ura_fmt``, ``ura_itg``, ``ura_prs``
 and ``ura_ports`` come from unit runs on RTL that is unchanged at that commit,
 and those of ``ura_rty``, ``ura_lan`` and ``ura_vc`` from
-``make -C syn netlist TOP=<unit>`` on that commit. Times are wall clock on the
-shared machine, and memory is the largest single process
-(``/usr/bin/time -v``). Every ``make gls`` run is seed 1.
+``make -C syn netlist TOP=<unit>`` on that commit. None of them has the
+register file, stream output or lanes lock changes that came after it
+(design review rows 39 to 43). Times are wall clock on the shared machine,
+and memory is the largest single process. Every ``make gls`` run is seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -917,7 +918,7 @@ shared machine, and memory is the largest single process
    * - target
      - netlist
      - result
-     - build time, memory
+     - time, memory
    * - ``make gls-x``
      - ``ura_top``
      - pass, 7,164 checks over 398 cycles, none unknown
@@ -925,7 +926,7 @@ shared machine, and memory is the largest single process
    * - the same with ``+no_reset``
      - ``ura_top``
      - fails as it must, 6,368 of 7,164 checks unknown
-     - the same build, run 2 min 12 s, 2.1 GB
+     - run 2 min 12 s, 2.1 GB
    * - ``make gls-x GLS_UNITS="<the seven units>"``
      - seven unit netlists, ``ura_top`` RTL
      - pass, 7,164 checks over 398 cycles, none unknown
@@ -933,7 +934,7 @@ shared machine, and memory is the largest single process
    * - the same with ``+no_reset``
      - seven unit netlists, ``ura_top`` RTL
      - fails as it must, 6,368 of 7,164 checks unknown
-     - the same build, run 2 min 27 s, 2.1 GB
+     - run 2 min 27 s, 2.1 GB
    * - ``make gls-x GLS_UNITS=ura_rty``
      - ``ura_rty``
      - pass, 3,980 checks over 398 cycles, none unknown
@@ -942,49 +943,48 @@ shared machine, and memory is the largest single process
      - ``ura_rty``
      - fails as it must, 1,194 of 3,980 checks unknown
      - 4 s, 0.1 GB
-   * - ``make gls GLS_UNITS=ura_itg``, ``read_single``
-     - ``ura_itg``, both adapters
-     - pass
-     - 16 min 32 s, 1.2 GB in hierarchical mode, 3 min 19 s and 1.8 GB
-       for the testbench with the library
    * - ``make gls GLS_UNITS=ura_rty``, ``read_single``
      - ``ura_rty``, both adapters
      - pass
-     - 5 min 43 s, 2.0 GB for the testbench
-   * - ``make gls GLS_UNITS=ura_fmt``, ``read_single``
-     - ``ura_fmt``, both adapters
-     - pass
-     - 4 min 7 s, 1.9 GB for the testbench
-   * - ``make gls GLS_UNITS=ura_prs``, ``read_single``
-     - ``ura_prs``, both adapters
-     - pass
-     - 4 min 26 s, 1.7 GB for the testbench
+     - 4 min 26 s with the library, 2.0 GB
    * - ``make gls GLS_UNITS=ura_vc``, ``read_single``
      - ``ura_vc``, both adapters
      - pass
-     - 3 min 44 s, 1.8 GB for the testbench
-   * - ``make gls GLS_UNITS="ura_vc ura_fmt ura_prs ura_itg ura_rty"``,
-       ``read_single``
-     - five unit netlists, ``ura_ports``, ``ura_lan`` and ``ura_top`` RTL
+     - 7 min 43 s with the library, 1.9 GB
+   * - ``make gls GLS_UNITS=ura_itg``, ``read_single``
+     - ``ura_itg``, both adapters
      - pass
-     - 3 min 56 s, 1.6 GB for the testbench
+     - 5 min 25 s with the library, 1.8 GB
+   * - ``make gls GLS_UNITS=ura_fmt``, ``read_single``
+     - ``ura_fmt``, both adapters
+     - pass
+     - 8 min 44 s with the library, 2.0 GB
    * - ``make gls GLS_UNITS=ura_lan``, ``read_single``
      - ``ura_lan``, both adapters
-     - fails, known issue below
-     - 4 min 0 s, 1.7 GB for the testbench
-   * - ``make gls GLS_UNITS="ura_vc ura_fmt ura_prs ura_itg ura_rty ura_lan"``,
+     - pass, also on seeds 2 and 3
+     - 15 min 48 s with the library
+   * - ``make gls GLS_UNITS=ura_prs``
+     - ``ura_prs``
+     - PRS_RESULT
+     -
+   * - ``make gls GLS_UNITS="ura_vc ura_fmt ura_itg ura_rty ura_lan"``,
        ``read_single``
-     - six unit netlists, ``ura_ports`` and ``ura_top`` RTL
-     - fails in the same way as ``ura_lan`` alone
-     - 3 min 11 s, 1.7 GB for the testbench
-   * - ``make gls GLS_UNITS="<the seven units>"``
-     - seven unit netlists
+     - five unit netlists, ``ura_prs``, ``ura_ports`` and ``ura_top`` RTL
+     - FIVE_RESULT
+     -
+   * - ``make gls GLS_UNITS="<the seven units>"``, ``make gls``
+     - seven unit netlists, ``ura_top``
      - not run, see below
      -
-   * - ``make gls``
-     - ``ura_top``
-     - not run, see below
-     -
+
+Every ``make gls`` result above is with the edge-triggered flop models of
+`Building a netlist model`_. Runs made before those models, with the PDK
+flop primitive, had ``ura_lan`` failing ``read_single`` at beat 533 of the
+B-to-A direction, where its receiver locked 31 cycles early. The same netlist
+under Icarus with the PDK models locks in the same cycle as the RTL, and so
+does the Verilator library with the new models, so that failure was the
+simulator's and not the netlist's. The passes of the other units from those
+runs are superseded by the table above.
 
 The libraries are built once per netlist, before the testbench.
 
@@ -1000,16 +1000,16 @@ The libraries are built once per netlist, before the testbench.
      - 40 s
    * - ``ura_itg``, ``ura_fmt``
      - 53,000, 63,000
-     - 11 min 49 s for the two side by side, 1.2 GB
+     - about 12 minutes each, 1.2 GB
    * - ``ura_vc``
      - 86,000
-     - 7 min 59 s, 1.7 GB
+     - about 8 minutes, 1.7 GB
    * - ``ura_prs``
      - 116,000
      - 16 min and 2.4 GB to verilate, then 28 min on one job to compile
    * - ``ura_lan``
      - 116,000
-     - 19 min 33 s, 2.4 GB, with a second compile job for the last objects
+     - 12 min to verilate, 15 min 48 s in all with the testbench
    * - ``ura_ports``
      - 297,000
      - stopped after 40 minutes of verilation at 2.5 GB
@@ -1021,37 +1021,22 @@ register block, which has no reset and is loaded at each APB setup, so it
 holds X until the first access.
 
 ``make gls`` was not run on the ``ura_top`` netlist or on the seven unit
-netlists, because the ``ura_ports`` library, and for ``ura_top`` every library
-but that of ``ura_rty``, could not be built in the time left. The closest run
-is the five-unit one that passed, with ``ura_ports`` and ``ura_lan`` from the
-RTL.
-``ura_ports`` was never a netlist in a test, and ``read_single`` is the only
-test that ran on any netlist.
-
-Known issue: with the ``ura_lan`` netlist in both adapters, ``read_single``
-seed 1 fails. The testbench locks on the alignment markers from B, but at
-beat 533 of the B-to-A direction the B transmitter sends a training or idle
-beat where the next marker is due, so it has left the flit framing, which
-this test does not allow. The same build fails at the same beat with seed 2,
-and with ``+verilator+rand+reset+0`` and ``+1`` in place of ``+2``. The test
-is not a known issue of the RTL regression, but the RTL run was not repeated
-here. The first signal that differs from the RTL was not found, and the
-library wrapper, which is new in these runs, has not been ruled out as the
-cause. Every other unit passed with
-the same wrapper, and the reset check with the ``ura_lan`` netlist in place
-passed.
+netlists, because the ``ura_ports`` library could not be built in the time
+left, and ``ura_ports`` was never a netlist in a test. ``read_single`` is the
+only test that ran on any netlist.
 
 What was not run
 ----------------
 
-Only synthesis and pre-placement timing were run on the whole design, and
-on the current RTL not even those have finished. No unit was synthesized with
-its sub-modules kept, so the sizes of the largest sub-modules are not known.
-Only ``ura_rty`` was laid out. ``ura_itg``, ``ura_fmt`` and ``ura_vc`` were not
-started, and neither were the sub-module runs meant for ``ura_prs``,
-``ura_lan`` and ``ura_ports``, because the ``ura_rty`` runs took the time
-available on a shared machine. There was no typical corner, no IR drop
-analysis, no metal fill, and no DRC or LVS in KLayout.
+The whole design was synthesized and timed before placement on ``e1a5eed``.
+The run on the final RTL, with the stream output slice, was started and had
+not finished when these notes were written, so the fix of the one failing
+path group is shown only by the arrival times of the earlier run. Only
+``ura_rty`` has been laid out, and not to the end. ``ura_itg``, ``ura_fmt``,
+``ura_vc`` and the sub-modules chosen for ``ura_prs``, ``ura_lan`` and
+``ura_ports`` were not started, because one layout runs at a time and the
+``ura_rty`` runs took the time available. There was no typical corner, no IR
+drop analysis, no metal fill, and no DRC or LVS in KLayout.
 
 The gate-level runs that were not done are listed at the end of `Gate-level
 checks`_.

@@ -1,12 +1,12 @@
 // AXI4-Stream output: chunk records back to 64-byte beats
 //
 // Records from the receive queue pass a register slice first. Each record is
-// unpacked into the bytes it adds to the open packet and the
-// bytes of a packet it starts, with the timestamp taken out, and written into a
-// 128-byte ring. A beat leaves the front packet once more than 64 of its bytes
-// are in or its end has arrived, counting the record of the same cycle, so an
-// idle output loads its beat straight from the record. At link-down an open
-// packet is closed with a one-byte beat.
+// unpacked into the bytes it adds to the open packet and the bytes of a packet
+// it starts, with the timestamp taken out, and written into a 128-byte ring.
+// A beat leaves the front packet once more than 64 of its bytes are in or its
+// end has arrived, counting the record of the same cycle, so an idle output
+// loads its beat straight from the record. At link-down an open packet is
+// closed with a one-byte beat.
 module ura_prt_strm_out
   import ura_pkg::*;
   import ura_prt_strm_pkg::*;

@@ -50,10 +50,14 @@ byte on the lanes. What works today:
   strobes, 32 reads and 32 writes outstanding, and SLVERR completion at link
   DOWN;
 - AXI4-Stream input (tkeep compaction, chunking, timestamp) and output
-  (repacking, truncation at DOWN), and the 64-bit message FIFO both ways;
+  (input register slice, repacking, truncation at DOWN), and the 64-bit
+  message FIFO both ways;
 - the APB register file with counters, drop counters, per-physical-lane
   correction counts, interrupts and the parser table, and the C header
-  `sw/ura_regs.h`;
+  `sw/ura_regs.h`. `LINK_DOWN` is raised by every DOWN of a link that had
+  come up, a restart in a recovery included, and the writes that would stall
+  the link (a valid parser entry of channel 7, a marker interval below 4)
+  get PSLVERR;
 - the VC scheduler with weighted round robin, absolute credit accounting and
   receive queues in SRAM macros behind the RAM wrapper, every macro pin
   driven by a flop;
@@ -75,21 +79,27 @@ byte on the lanes. What works today:
 - training with bring-up through single bit errors, deskew of up to 3 cycles,
   CONFIG exchange, markers at fixed beat positions, lane reversal, spare
   repair, degrade to 8 and 4 lanes under traffic, recovery, and a link-down
-  notice that no payload can imitate, nor a lock on payload during a
-  recovery;
+  notice that no payload can imitate. A lane set is acted on only after it
+  has held for a marker interval, so payload forging training words cannot
+  end a recovery;
 - idle NULL flits that give way to the next flit, so a lone record meets its
   latency bound at every lane rate;
 - every bound assertion checker of `dv/sva` in both adapters of the
   top-level testbench, as well as in the unit testbenches;
 - line, branch and cover-point coverage (`make coverage`), SymbiYosys proofs
-  of the FIFOs, the parser table guard, the retry link, the credit loop and
-  mutant M25 (`make formal`, all but one cover task by induction), and 30
-  mutants (`make mutants`), all three in CI;
-- every unit synthesized on its own on IHP SG13G2 with no failing path after
-  buffering.
+  of the FIFOs, the parser table guard, the retry link, the credit loop, the
+  stream ring at its built 128 bytes and mutant M25 (`make formal`, all but
+  one cover task by induction), and 30 mutants (`make mutants`), all three
+  in CI;
+- every unit synthesized on its own, and the whole design synthesized, on
+  IHP SG13G2. The one path group that failed in the whole design is fixed in
+  the RTL (see the results);
+- gate-level checks: the whole-design netlist leaves reset with every control
+  output known, and unit netlists pass a top-level test in place of their
+  RTL.
 
-This is not yet a release: the layout of every unit and the gate-level test
-of the whole netlist are not done. See Known issues.
+This is not release 1.0 yet: most units have not been laid out, and the
+top-level test has not run on the whole netlist. See Known issues.
 
 ## Using it
 
@@ -106,7 +116,7 @@ of the whole netlist are not done. See Known issues.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make synth` | Yosys synthesis and pre-placement timing on IHP SG13G2 through OpenROAD-flow-scripts, of the whole design or of one unit (`make -C syn synth TOP=ura_prs`); not run in CI |
 | `make pnr TOP=ura_rty` | layout of one unit or sub-module on IHP SG13G2 in `build/pnr/<module>`; `make pnr` runs the unit list in turn; not run in CI |
-| `make gls`, `make gls-x` | a top-level test on the synthesized netlist (`GLS_UNIT=ura_rty` for one unit as a netlist), and the Icarus check that the netlist leaves reset with every control output known; not run in CI |
+| `make gls`, `make gls-x` | a top-level test on the synthesized netlist (`GLS_UNITS="ura_itg ura_rty"` for those units as netlists from `make -C syn netlist TOP=<unit>`, the rest RTL), and the Icarus check that the netlist leaves reset with every control output known; not run in CI |
 | `make model` | the Murphi protocol models (needs `rumur`; not run in CI) |
 
 The tools used are Verilator 5.052 with `verilator_coverage`, slang, Yosys
@@ -135,22 +145,22 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | --- | --- | --- | --- |
 | idle-link latency, AR valid to PHY, FEC on, 16 lanes, 2.048 Gb/s per lane | at most 6 cycles | 5 cycles (6 when a marker beat is due) | `make test TEST=latency SEED=1` |
 | idle-link latency, PHY to ARVALID | at most 8 cycles | 7 cycles | `make test TEST=latency SEED=1` |
-| idle-link latency, every record kind, 2.048 Gb/s per lane, default and dense sets | at most 6 and 8 cycles | at most 6 to the PHY and 8 from it, the second slot of a flit included | `make test TEST=latency_all_kinds SEED=1` |
+| idle-link latency, every record kind, 2.048 Gb/s per lane, default and dense sets | at most 6 and 8 cycles | at most 6 to the PHY and 8 from it, the second slot of a flit included; stream 8 from the PHY behind its register slice, every other kind 7 | `make test TEST=latency_all_kinds SEED=1` |
 | idle-link latency of a lone AR or message at a beat interval of D = 2, 4, 8 cycles (1.024, 0.512, 0.256 Gb/s per lane), default and dense sets | 6 + 2 x (D - 1) to the PHY (8, 12, 20), or 6 + 3 x (D - 1) when a marker beat is taken on the way (9, 15, 27); 8 + (D - 1) from it | default set, seeds 1 and 2: without a marker beat at most 7, 11 and 19 cycles, with one at most 8, 15 and 27; dense set: at most 6, 10 and 14, with a marker beat 6, 14 and 22; 7 from the PHY in both | `make test TEST=latency_reduced_rates SEED=1`, `make test TEST=latency_all_kinds SEED=1 FORMAT=dense` |
 | the same, sequenced format set (reported only) | none | 10, 14 and 22 cycles to the PHY at D = 2, 4 and 8 (30 with a marker beat at D = 8), 7 from it; AR and AW 9 cycles to the PHY at 2.048 Gb/s, W 8, message 7, R and B 6, stream 5 | `make test TEST=latency_all_kinds SEED=1 FORMAT=seq` |
-| damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 99.91% of 1,109 (seed 1) and 99.91% of 1,107 (seed 2) in the default build, 100.00% of 1,108 and 99.91% of 1,107 in the dense build, none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
+| damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 100.00% of 1,109 (seed 1) and of 1,105 (seed 2) in the default build; in the dense build, before the lanes lock hold and the stream slice, 100.00% of 1,108 and 99.82% of 1,105; none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
 | stream goodput, 1 KB and 4 KB packets, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways, 16 / 8 / 4 lanes | at least 95% of payload capacity | 95.8% to 97.7% / 95.8% to 97.8% / 95.6% to 97.7% over every configuration, default and dense builds | `make test TEST=stream_goodput_16 SEED=1` (`_8`, `_4`) |
 | stream goodput, 64 and 256-byte packets (reported only) | none | from 81.8% (64 bytes) to about 94% (256 bytes) | `make test TEST=stream_goodput_16 SEED=1` |
-| regression, the gate | every test passes or is a listed known issue | 88 runs passed, none failed or known: every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense and sequenced builds; 27 minutes wall and 66 minutes CPU on a shared 8-core machine, longest run `ber_marker_window` at 194 s CPU | `make test` |
-| regression, every seed on the three full builds | every test passes or is a listed known issue | not run on this tree | `make regress` |
+| regression, the gate | every test passes or is a listed known issue | 92 runs passed, none failed or known: every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense and sequenced builds; in the CI run, 1,227 s wall and 3,677 s CPU with the builds, longest run `ber_marker_window` at 180 s CPU | `make test` |
+| regression, every seed on the three full builds | every test passes or is a listed known issue | on `e1a5eed`, before the register file, stream slice and lanes lock changes: 222 runs, all passed; `ber_marker_window` seed 1 in the default and dense builds first hit the 600 s wall-clock limit on the loaded machine (157 s of CPU in 600 s) and passed when run again alone (161 s and 180 s). On the final RTL, every test of `dv/tests/regress.list` on both seeds in the default build (100 runs, all passed) and the tests the register file and stream changes touch; the dense and sequenced builds only through the gate | `make regress` |
 | line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.52% of lines and 99.58% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches); all 25 cover points and their bins hit (on `efe21af`, see the verification notes) | `make coverage` |
 | formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 417 s wall and 930 s CPU | `make formal` |
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
-| setup slack of the whole design, before placement | no negative slack | not measured on this RTL: a run on `efe21af`, started on a machine shared with simulation and layout runs, had not finished when these figures were written | `make synth` |
-| layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | not finished on the request-register RTL: the first run stopped in the repair after global routing on a router error (GRT-0183, heap underflow in 3D maze routing) after a global route with no overflow; the second, resumed with `SKIP_INCREMENTAL_REPAIR=1`, was still in detailed routing when this was written. After the clock tree, setup slack was +0.31 ns and 2,411 hold buffers were added | `make pnr TOP=ura_rty` |
-| gate-level reset check, `ura_rty` as a netlist | every control output known after reset | 3,980 checks from X in Icarus, none unknown, on the request-register RTL | `make gls-x GLS_UNIT=ura_rty` |
-| gate-level test, `ura_rty` as a netlist | pass | `read_single`, `nak_oldest_wrap`, `replay_timeout` and `nak_during_replay` passed with the retry unit as it was before its request register; not run since | `make gls GLS_UNIT=ura_rty` |
+| setup slack of the whole design, before placement | no negative slack | on `e1a5eed`: 739,362 cells, one path group failing by 0.319 ns after buffering (31 endpoints, SRAM read data of the stream receive queue through the stream output's beat logic), every other unit at +4.8 ns or more; hold -0.274 ns at the retry SRAM data pins. The stream output now registers its records first (design review row 42); the run on the final RTL had not finished when this was written | `make synth` |
+| layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | LAYOUT_RTY | `make pnr TOP=ura_rty` |
+| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the `e1a5eed` netlist (and the check fails as it must without reset); the same on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
+| gate-level test, unit netlists in place of their RTL | the whole netlist passes one top-level test | `read_single` passes with each of `ura_rty`, `ura_vc`, `ura_itg`, `ura_fmt` and `ura_lan` as netlists in both adapters (`e1a5eed` netlists) GLS_MORE; not run on the whole netlist, because the `ura_ports` model did not build in time | `make gls GLS_UNITS=ura_itg` (and each unit) |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
 | CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one run from a fresh clone with an empty HOME on `efe21af`, on an 8-core machine shared with synthesis and layout runs: lint 94 s wall and 87 s CPU, elab 50 and 51, test 1,443 and 3,718, coverage 1,312 and 3,635 (it stopped on a cover point missing from the list, since added); formal 470 and 1,046 and mutants 653 and 2,347 run alone on the final tree. In all 67 minutes wall and 181 minutes CPU, so the 30-minute aim was not met on this machine and was not measured on an idle one; two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) 92 minutes | `.ci/run` |
 
@@ -158,25 +168,22 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 
 Features and checks not finished:
 
-- Layout. `make pnr` lays out one unit at a time with the SRAM power grid.
-  `ura_rty` on the request-register RTL has not finished (see the table).
-  `ura_itg`, `ura_fmt`, `ura_vc` and the sub-modules of `ura_prs`,
-  `ura_lan` and `ura_ports` have not been laid out.
-- Whole-design synthesis and the gate-level test. A `make synth` of
-  `ura_top` on this RTL was started but had not finished when this was
-  written, so the whole-design netlist, and `make gls` and `make gls-x` on
-  it, do not exist. The gate-level reset check ran on `ura_rty` alone, and
-  `make gls` last ran with the retry unit as it was before its request
-  register.
-- `make regress` (two seeds over the three full builds) was not run on this
-  tree. The gate (`make test`) and the single tests named in the design
-  review were run.
-- The stream ring is proved at 16 bytes, not its real 128 (a 64-byte ring
-  passed, the 128-byte one did not finish in 6.5 minutes).
-- CI took 67 minutes on a machine shared with other builds, over the
-  30-minute aim, and was not timed on an idle one. Its two-core time (92
-  minutes) is an estimate from the CPU time of each step, and the test and
-  coverage steps each build and run the top level once.
+- Layout. `make pnr` lays out one module at a time with the SRAM power grid,
+  from the module list in `syn/Makefile`: `ura_rty`, `ura_itg`, `ura_fmt`
+  and `ura_vc` whole, and the largest sub-modules of `ura_prs`, `ura_lan`
+  and `ura_ports`. Only `ura_rty` has been run (see the table); every other
+  module has not been started.
+- The top-level test on the whole-design netlist. `make gls` ran with five
+  of the seven unit netlists in place of their RTL; the `ura_ports` model
+  did not finish building, so the whole netlist and the seven unit netlists
+  together were not run.
+- The whole-design synthesis of the final RTL, with the stream output slice
+  that fixes the one failing path group, had not finished when this was
+  written. The netlists of the gate-level checks are of `e1a5eed`, before the
+  register file, stream output and lanes lock changes.
+- `make regress` ran on `e1a5eed`; on the final RTL only the default build's
+  full list and the gate were run (see the table).
+- CI_ISSUE
 
 Known weaknesses:
 
@@ -186,12 +193,15 @@ Known weaknesses:
   row, so a peer goes DOWN about one marker period later (up to 2,091 cycles
   at 0.256 Gb/s with an interval of 256). Both sides must use the same
   `MARKER_INTERVAL`.
-- A receiver left with fewer than 4 lanes goes DOWN only after that lane set
-  has held for `MARKER_INTERVAL` + 64 beats, so that payload locked during a
-  recovery cannot take the link DOWN. Payload that forges training words on
-  4 or more lanes during a recovery could still make the receiver deskew on
-  those lanes alone, so that direction would come back narrower than its good
-  lanes allow (found by reasoning, no test reaches it, see the lanes notes).
+- A receiver acts on a set of locked lanes only after it has held for
+  `MARKER_INTERVAL` + 64 beats, so that payload forging training words cannot
+  end a recovery or take the link DOWN. Every bring-up and recovery takes
+  about one marker period longer for it, and a receiver left with fewer than
+  4 lanes goes DOWN that much later.
+- A lone stream record reaches `m_axis_tvalid` 8 cycles after the PHY, at the
+  bound, because of the stream output's register slice. A stream chunk that
+  shares a flit behind another slot, which the latency target does not
+  cover, was not measured; by reasoning it takes 9.
 - A side's ACK timer still runs while it stays ACTIVE after its peer has
   left, for up to one marker period, so `ACK_TIMEOUT` must be longer than
   that to keep one replay per recovery.
@@ -200,8 +210,10 @@ Known weaknesses:
   14 ns of setup slack.
 - Stream packets of 256 bytes reach about 94% of payload capacity (the
   target applies from 1 KB).
-- `ber_marker_window` is the longest gate run, about 195 s of CPU time
-  against the 600 s wall-clock limit.
+- `ber_marker_window` is the longest gate run, about 180 s of CPU time
+  against the 600 s wall-clock limit. On a machine loaded with three
+  testbench builds it hit that limit in `make regress` and passed when run
+  again alone.
 
 `dv/tests/known_issues.list` is empty: every test of the gate passes. A test
 listed there is reported as KNOWN only when it fails with its listed failure
