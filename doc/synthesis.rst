@@ -759,16 +759,26 @@ The detailed routing of the fifth run was started again from its global route
 at 07:27 UTC with the old pins, in a separate clone. It repeated the earlier
 pass exactly, 17,328 violations after the first iteration and 1,345 after the
 twelfth, and went on down to 850 after the sixteenth, at about 3 minutes an
-iteration once the machine was less loaded. Of those 850, 824 still lie at
-x = 1,225 um or more, beside the pins. The router stops after 64 iterations or
-when no violation is left, and it was still routing when these notes were
-written. A second full run of ``ura_rty`` with
-the new pins, the last one we allow that module, goes after ``ura_itg``. It
-keeps the repair after global routing. The GRT-0183 error is a router fault
-that has been reported upstream on this platform (OpenROAD issue 10273), so
-if it comes back the run is resumed with ``SKIP_INCREMENTAL_REPAIR=1`` as
-before. Its final slack is then reached without the repair on global route
-parasitics.
+iteration once the machine was less loaded. Of those 850, 824 still lay at
+x = 1,225 um or more, beside the pins. It was stopped there, which ends the
+first attempt on the request-register RTL.
+
+The second attempt, ``make pnr TOP=ura_rty`` on the final RTL with the new
+pin placement, started at 09:32 UTC. Its core is 1,222 um square at 36%
+utilization with the macros. After the clock tree the hold repair added 971
+buffers and ended at +0.200 ns with no setup violation. The global route had
+no overflow on any layer (Metal3 at 33% usage, 15% in all, 1.63 m of wire).
+The repair after global routing then found 25 setup endpoints, which it
+fixed, and 624 hold endpoints, down to -0.806 ns, all at the ``A_DIN`` pins of
+the replay buffer macros. Why hold got that much worse with the global route
+parasitics was not analysed. After 200 passes, each with an incremental route
+and placement, the worst hold slack was -0.288 ns (a total of -46.4 ns), about
+an hour into the step, when these notes were written. The run had not reached detailed routing, so there
+is no DRC count, unrouted net count or slack after extraction. This is the
+second attempt allowed for the module, so its miss is listed with these
+figures. Launching the macro inputs from flops on the falling clock edge would give
+them half a cycle of hold margin, at half a cycle of setup, which the
+flop-to-macro nets have to spare. It has not been tried.
 
 .. list-table::
    :header-rows: 1
@@ -779,8 +789,10 @@ parasitics.
      - result
    * - ``ura_rty``
      - ``make pnr TOP=ura_rty``
-     - not finished, in detailed routing with the old pins (850 violations
-       after 16 iterations)
+     - missed after two attempts: the first stopped in detailed routing with
+       850 violations beside the old pins, the second was still in the hold
+       repair after global routing at -0.288 ns (SRAM ``A_DIN`` pins), with
+       no overflow in the global route
    * - ``ura_itg``
      - ``make pnr TOP=ura_itg``
      - not started, because only one layout runs at a time
@@ -970,8 +982,8 @@ and memory is the largest single process. Every ``make gls`` run is seed 1.
    * - ``make gls GLS_UNITS="ura_vc ura_fmt ura_itg ura_rty ura_lan"``,
        ``read_single``
      - five unit netlists, ``ura_prs``, ``ura_ports`` and ``ura_top`` RTL
-     - FIVE_RESULT
-     -
+     - pass
+     - 2 min 55 s with the libraries, 1.6 GB
    * - ``make gls GLS_UNITS="<the seven units>"``, ``make gls``
      - seven unit netlists, ``ura_top``
      - not run, see below
@@ -1032,7 +1044,7 @@ The whole design was synthesized and timed before placement on ``e1a5eed``.
 The run on the final RTL, with the stream output slice, was started and had
 not finished when these notes were written, so the fix of the one failing
 path group is shown only by the arrival times of the earlier run. Only
-``ura_rty`` has been laid out, and not to the end. ``ura_itg``, ``ura_fmt``,
+``ura_rty`` has been laid out, twice and neither time to the end. ``ura_itg``, ``ura_fmt``,
 ``ura_vc`` and the sub-modules chosen for ``ura_prs``, ``ura_lan`` and
 ``ura_ports`` were not started, because one layout runs at a time and the
 ``ura_rty`` runs took the time available. There was no typical corner, no IR

@@ -158,9 +158,9 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
 | setup slack of the whole design, before placement | no negative slack | on `e1a5eed`: 739,362 cells, one path group failing by 0.319 ns after buffering (31 endpoints, SRAM read data of the stream receive queue through the stream output's beat logic), every other unit at +4.8 ns or more; hold -0.274 ns at the retry SRAM data pins. The stream output now registers its records first (design review row 42); the run on the final RTL had not finished when this was written | `make synth` |
-| layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | LAYOUT_RTY | `make pnr TOP=ura_rty` |
+| layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when this was written; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
 | gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the `e1a5eed` netlist (and the check fails as it must without reset); the same on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
-| gate-level test, unit netlists in place of their RTL | the whole netlist passes one top-level test | `read_single` passes with each of `ura_rty`, `ura_vc`, `ura_itg`, `ura_fmt` and `ura_lan` as netlists in both adapters (`e1a5eed` netlists) GLS_MORE; not run on the whole netlist, because the `ura_ports` model did not build in time | `make gls GLS_UNITS=ura_itg` (and each unit) |
+| gate-level test, unit netlists in place of their RTL | the whole netlist passes one top-level test | `read_single` passes with each of `ura_rty`, `ura_vc`, `ura_itg`, `ura_fmt` and `ura_lan` as netlists in both adapters, one at a time and all five together (`e1a5eed` netlists) GLS_MORE; not run on the whole netlist, because the `ura_ports` model did not build in time | `make gls GLS_UNITS=ura_itg` (and each unit) |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
 | CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one run from a fresh clone with an empty HOME on `efe21af`, on an 8-core machine shared with synthesis and layout runs: lint 94 s wall and 87 s CPU, elab 50 and 51, test 1,443 and 3,718, coverage 1,312 and 3,635 (it stopped on a cover point missing from the list, since added); formal 470 and 1,046 and mutants 653 and 2,347 run alone on the final tree. In all 67 minutes wall and 181 minutes CPU, so the 30-minute aim was not met on this machine and was not measured on an idle one; two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) 92 minutes | `.ci/run` |
 
@@ -171,8 +171,9 @@ Features and checks not finished:
 - Layout. `make pnr` lays out one module at a time with the SRAM power grid,
   from the module list in `syn/Makefile`: `ura_rty`, `ura_itg`, `ura_fmt`
   and `ura_vc` whole, and the largest sub-modules of `ura_prs`, `ura_lan`
-  and `ura_ports`. Only `ura_rty` has been run (see the table); every other
-  module has not been started.
+  and `ura_ports`. `ura_rty` missed after two attempts, the second still
+  repairing hold at its SRAM data pins after global routing (-0.288 ns, see
+  the table). Every other module has not been started.
 - The top-level test on the whole-design netlist. `make gls` ran with five
   of the seven unit netlists in place of their RTL; the `ura_ports` model
   did not finish building, so the whole netlist and the seven unit netlists
