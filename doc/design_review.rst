@@ -451,9 +451,9 @@ forges locked training words in stream payload.
        a flop ready, which empties at link-down. Lone stream records now reach
        ``m_axis_tvalid`` 8 cycles after the PHY, at the bound, and goodput is
        unchanged.
-     - ``make synth`` found the path; the fix has not been synthesized yet
-       (the slice input then ends at about 5.7 ns and its output starts at a
-       flop, by the arrival times of that run). ``latency_all_kinds``,
+     - ``make synth`` on ``e1a5eed`` found the path, and on ``51d9349``
+       no path fails (worst +0.684 ns, elsewhere in the stream input).
+       ``latency_all_kinds``,
        ``stream_goodput_16``, ``_8``, ``_4``, ``down_all_ports``; stream and
        ports unit testbenches
    * - 43

@@ -239,8 +239,17 @@ cells (21 logic levels) through the stream output's unpacking and beat logic
 into ``m_axis_tuser`` and its neighbours. Neither unit sees this path alone,
 because each gets a 30% budget at the port between them. The stream output
 now registers every record in a slice first (design review row 42), which
-ends the SRAM path at the slice at about 5.7 ns and starts the beat logic at
-a flop. That change has not been synthesized yet.
+ends the SRAM path at the slice and starts the beat logic at a flop.
+
+``make synth`` on ``51d9349``, which has that slice and the register file
+changes but not the lanes lock hold (one more AND term in the lock flop's
+input), gave 739,970 cells and no failing path after buffering. The worst
+path is now from ``s_axis_tkeep`` into the stream input's FIFOs, +0.684 ns
+over 22 logic levels, then ``m_axis_tready`` into the stream output,
++2.286 ns. As buffered, ``ura_ports`` is at +0.684 ns, ``ura_vc`` +9.705,
+``ura_fmt`` +5.705, ``ura_prs`` +4.820, ``ura_itg`` +5.642, ``ura_rty``
++8.479, ``ura_lan`` +4.931 and the output ports +4.805. Hold is as before,
+-0.274 ns at the retry unit's SRAM data pins. The run took 86 minutes.
 
 The worst data hold slack at the fast corner is -0.274 ns, at the ``A_DIN``
 pins of the retry unit's SRAM macros, before and after buffering. Those pins
@@ -975,10 +984,10 @@ and memory is the largest single process. Every ``make gls`` run is seed 1.
      - ``ura_lan``, both adapters
      - pass, also on seeds 2 and 3
      - 15 min 48 s with the library
-   * - ``make gls GLS_UNITS=ura_prs``
-     - ``ura_prs``
-     - PRS_RESULT
-     -
+   * - ``make gls GLS_UNITS=ura_prs``, ``read_single``
+     - ``ura_prs``, both adapters
+     - pass
+     - 15 min 29 s with the library, 1.9 GB
    * - ``make gls GLS_UNITS="ura_vc ura_fmt ura_itg ura_rty ura_lan"``,
        ``read_single``
      - five unit netlists, ``ura_prs``, ``ura_ports`` and ``ura_top`` RTL
@@ -1040,10 +1049,8 @@ only test that ran on any netlist.
 What was not run
 ----------------
 
-The whole design was synthesized and timed before placement on ``e1a5eed``.
-The run on the final RTL, with the stream output slice, was started and had
-not finished when these notes were written, so the fix of the one failing
-path group is shown only by the arrival times of the earlier run. Only
+The whole design was synthesized and timed before placement on ``e1a5eed``
+and on ``51d9349``, but not with the lanes lock hold that came after. Only
 ``ura_rty`` has been laid out, twice and neither time to the end. ``ura_itg``, ``ura_fmt``,
 ``ura_vc`` and the sub-modules chosen for ``ura_prs``, ``ura_lan`` and
 ``ura_ports`` were not started, because one layout runs at a time and the

@@ -92,8 +92,7 @@ byte on the lanes. What works today:
   one cover task by induction), and 30 mutants (`make mutants`), all three
   in CI;
 - every unit synthesized on its own, and the whole design synthesized, on
-  IHP SG13G2. The one path group that failed in the whole design is fixed in
-  the RTL (see the results);
+  IHP SG13G2 with no failing path after buffering;
 - gate-level checks: the whole-design netlist leaves reset with every control
   output known, and unit netlists pass a top-level test in place of their
   RTL.
@@ -153,14 +152,14 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | stream goodput, 64 and 256-byte packets (reported only) | none | from 81.8% (64 bytes) to about 94% (256 bytes) | `make test TEST=stream_goodput_16 SEED=1` |
 | regression, the gate | every test passes or is a listed known issue | 92 runs passed, none failed or known: every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense and sequenced builds; in the CI run, 1,227 s wall and 3,677 s CPU with the builds, longest run `ber_marker_window` at 180 s CPU | `make test` |
 | regression, every seed on the three full builds | every test passes or is a listed known issue | on `e1a5eed`, before the register file, stream slice and lanes lock changes: 222 runs, all passed; `ber_marker_window` seed 1 in the default and dense builds first hit the 600 s wall-clock limit on the loaded machine (157 s of CPU in 600 s) and passed when run again alone (161 s and 180 s). On the final RTL, every test of `dv/tests/regress.list` on both seeds in the default build (100 runs, all passed) and the tests the register file and stream changes touch; the dense and sequenced builds only through the gate | `make regress` |
-| line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.52% of lines and 99.58% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches); all 25 cover points and their bins hit (on `efe21af`, see the verification notes) | `make coverage` |
+| line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.36% of lines and 99.58% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches); all 25 cover points and their bins hit. Measured in the CI run on `d175c15`, whose coverage step failed on an exclusion left two lines above the line it names; with the exclusion moved, the report passes on the same data | `make coverage` |
 | formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 417 s wall and 930 s CPU | `make formal` |
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
-| setup slack of the whole design, before placement | no negative slack | on `e1a5eed`: 739,362 cells, one path group failing by 0.319 ns after buffering (31 endpoints, SRAM read data of the stream receive queue through the stream output's beat logic), every other unit at +4.8 ns or more; hold -0.274 ns at the retry SRAM data pins. The stream output now registers its records first (design review row 42); the run on the final RTL had not finished when this was written | `make synth` |
+| setup slack of the whole design, before placement | no negative slack | on `51d9349` (the final RTL but for the lanes lock hold, one AND term): 739,970 cells, no failing path after buffering, worst +0.684 ns from `s_axis_tkeep` into the stream input FIFOs (22 levels), every unit at +0.68 ns or more; hold -0.274 ns at the retry SRAM data pins, which layout buffers. On `e1a5eed` one path group had failed by 0.319 ns (the stream receive SRAM through the stream output), which the stream output's input slice fixed (design review row 42) | `make synth` |
 | layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when this was written; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
 | gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the `e1a5eed` netlist (and the check fails as it must without reset); the same on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
-| gate-level test, unit netlists in place of their RTL | the whole netlist passes one top-level test | `read_single` passes with each of `ura_rty`, `ura_vc`, `ura_itg`, `ura_fmt` and `ura_lan` as netlists in both adapters, one at a time and all five together (`e1a5eed` netlists) GLS_MORE; not run on the whole netlist, because the `ura_ports` model did not build in time | `make gls GLS_UNITS=ura_itg` (and each unit) |
+| gate-level test, unit netlists in place of their RTL | the whole netlist passes one top-level test | `read_single` passes with each of `ura_rty`, `ura_vc`, `ura_itg`, `ura_fmt`, `ura_lan` and `ura_prs` as netlists in both adapters, and with the first five together (`e1a5eed` netlists); not run on the whole netlist, because the `ura_ports` model did not build in time | `make gls GLS_UNITS=ura_itg` (and each unit) |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
 | CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one run from a fresh clone with an empty HOME on `efe21af`, on an 8-core machine shared with synthesis and layout runs: lint 94 s wall and 87 s CPU, elab 50 and 51, test 1,443 and 3,718, coverage 1,312 and 3,635 (it stopped on a cover point missing from the list, since added); formal 470 and 1,046 and mutants 653 and 2,347 run alone on the final tree. In all 67 minutes wall and 181 minutes CPU, so the 30-minute aim was not met on this machine and was not measured on an idle one; two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) 92 minutes | `.ci/run` |
 
@@ -178,10 +177,9 @@ Features and checks not finished:
   of the seven unit netlists in place of their RTL; the `ura_ports` model
   did not finish building, so the whole netlist and the seven unit netlists
   together were not run.
-- The whole-design synthesis of the final RTL, with the stream output slice
-  that fixes the one failing path group, had not finished when this was
-  written. The netlists of the gate-level checks are of `e1a5eed`, before the
-  register file, stream output and lanes lock changes.
+- The netlists of the gate-level checks are of `e1a5eed`, before the
+  register file, stream output and lanes lock changes. The whole-design
+  synthesis of `51d9349` was timed but not simulated.
 - `make regress` ran on `e1a5eed`; on the final RTL only the default build's
   full list and the gate were run (see the table).
 - CI_ISSUE
