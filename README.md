@@ -161,7 +161,7 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the `e1a5eed` netlist (and the check fails as it must without reset); the same on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
 | gate-level test, unit netlists in place of their RTL | the whole netlist passes one top-level test | `read_single` passes with each of `ura_rty`, `ura_vc`, `ura_itg`, `ura_fmt`, `ura_lan` and `ura_prs` as netlists in both adapters, and with the first five together (`e1a5eed` netlists); not run on the whole netlist, because the `ura_ports` model did not build in time | `make gls GLS_UNITS=ura_itg` (and each unit) |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
-| CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one run from a fresh clone with an empty HOME on `efe21af`, on an 8-core machine shared with synthesis and layout runs: lint 94 s wall and 87 s CPU, elab 50 and 51, test 1,443 and 3,718, coverage 1,312 and 3,635 (it stopped on a cover point missing from the list, since added); formal 470 and 1,046 and mutants 653 and 2,347 run alone on the final tree. In all 67 minutes wall and 181 minutes CPU, so the 30-minute aim was not met on this machine and was not measured on an idle one; two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) 92 minutes | `.ci/run` |
+| CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `d175c15`, on an 8-core machine shared with a layout, a synthesis and gate-level builds: lint 83 s wall and 84 s CPU, elab 44 and 50, test 1,227 and 3,677, coverage 1,206 and 3,757. The coverage step failed on an exclusion that the register file change had moved by two lines, which stopped the run; with the exclusion fixed the report passes on the same data. Formal (401 s wall, 1,033 s CPU) and mutants (575 s wall) then ran on their own on `80350a4` and passed. In all about 59 minutes wall, so the 30-minute aim was not met on this machine; two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) about 92 minutes, with the mutants' CPU time taken from the previous run (2,347 s) | `.ci/run` |
 
 ## Known issues
 
@@ -173,16 +173,20 @@ Features and checks not finished:
   and `ura_ports`. `ura_rty` missed after two attempts, the second still
   repairing hold at its SRAM data pins after global routing (-0.288 ns, see
   the table). Every other module has not been started.
-- The top-level test on the whole-design netlist. `make gls` ran with five
-  of the seven unit netlists in place of their RTL; the `ura_ports` model
-  did not finish building, so the whole netlist and the seven unit netlists
-  together were not run.
+- The top-level test on the whole-design netlist. `make gls` ran with six
+  of the seven unit netlists in place of their RTL, one at a time, and with
+  five of them together; the `ura_ports` model did not finish building, so
+  the whole netlist and the seven unit netlists together were not run.
 - The netlists of the gate-level checks are of `e1a5eed`, before the
   register file, stream output and lanes lock changes. The whole-design
   synthesis of `51d9349` was timed but not simulated.
 - `make regress` ran on `e1a5eed`; on the final RTL only the default build's
   full list and the gate were run (see the table).
-- CI_ISSUE
+- CI. No complete `.ci/run` has passed on the final tree: the last one
+  stopped at the coverage step on an exclusion the register file change had
+  moved, which is fixed and whose report passes on the same data, and formal
+  and mutants passed on their own. CI took about an hour on this shared
+  machine, over the 30-minute aim.
 
 Known weaknesses:
 
