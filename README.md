@@ -153,7 +153,7 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | regression, the gate | every test passes or is a listed known issue | 92 runs passed, none failed or known: every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense and sequenced builds; in the CI run, 1,227 s wall and 3,677 s CPU with the builds, longest run `ber_marker_window` at 180 s CPU | `make test` |
 | regression, every seed on the three full builds | every test passes or is a listed known issue | on `e1a5eed`, before the register file, stream slice and lanes lock changes: 222 runs, all passed; `ber_marker_window` seed 1 in the default and dense builds first hit the 600 s wall-clock limit on the loaded machine (157 s of CPU in 600 s) and passed when run again alone (161 s and 180 s). On the final RTL, every test of `dv/tests/regress.list` on both seeds in the default build (100 runs, all passed) and the tests the register file and stream changes touch; the dense and sequenced builds only through the gate | `make regress` |
 | line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.36% of lines and 99.58% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches); all 25 cover points and their bins hit. Measured in the CI run on `d175c15`, whose coverage step failed on an exclusion left two lines above the line it names; with the exclusion moved, the report passes on the same data | `make coverage` |
-| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 417 s wall and 930 s CPU | `make formal` |
+| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 401 s wall and 1,033 s CPU on the final tree | `make formal` |
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
 | setup slack of the whole design, before placement | no negative slack | on `51d9349` (the final RTL but for the lanes lock hold, one AND term): 739,970 cells, no failing path after buffering, worst +0.684 ns from `s_axis_tkeep` into the stream input FIFOs (22 levels), every unit at +0.68 ns or more; hold -0.274 ns at the retry SRAM data pins, which layout buffers. On `e1a5eed` one path group had failed by 0.319 ns (the stream receive SRAM through the stream output), which the stream output's input slice fixed (design review row 42) | `make synth` |
