@@ -253,6 +253,7 @@ module ura_rty
       .DEPTH(REPLAY_DEPTH)
   ) u_replay_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .en(ram_en_q),
       .wr_en(ram_wr_q),
       .addr(ram_addr_q),

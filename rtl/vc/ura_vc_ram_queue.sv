@@ -242,6 +242,7 @@ module ura_vc_ram_queue
       .DEPTH(DEPTH)
   ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .wr_en(ram_write_q),
       .wr_addr(ram_write_addr_q),
       .wr_data(ram_write_data_q),

@@ -1,3 +1,5 @@
++define+URA_SRAM_MACROS
+-f syn/sram_models.f
 -f rtl/common/common.f
 -f rtl/vc/vc.f
 dv/sva/ura_fifo_checker.sv
