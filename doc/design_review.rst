@@ -473,3 +473,18 @@ forges locked training words in stream payload.
        sides), ``notice_payload_all_beats``, ``peer_down_below_4``; lanes
        unit testbench
 
+   * - 44
+     - The SRAM macros need 0.34 to 0.48 ns of hold on their data, address
+       and enable pins at the fast corner, and the flow's hold margin adds
+       0.2 ns. Driven from rising-edge flops, the retry unit's replay buffer
+       pins needed several delay buffers each. In the second ``ura_rty``
+       layout the repair after global routing was left at -0.288 ns on the
+       ``A_DIN`` pins after 200 passes.
+     - medium
+     - The RAM wrappers copy every macro input on the falling clock edge, so
+       each pin has half a cycle of hold and of setup. The callers drive the
+       wrapper from flops, so every request still reaches the macro at the
+       same rising edge.
+     - retry and scheduler unit testbenches on the macro build (their SRAM
+       models behind the wrappers); ``make lint`` on the macro build.
+       No layout has been run with the change yet
