@@ -3,8 +3,7 @@
 
 set out [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
-foreach corner [sta::corners] {
-  set name [$corner name]
+foreach name $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set path [lindex [find_timing_paths -path_delay $delay -corner $name -group_path_count 1] 0]
     if {$path == ""} {
