@@ -42,16 +42,16 @@ module ura_prt_regs
   localparam int unsigned PRS_WORDS = URA_REC_FIELDS + 1;
 
   typedef struct packed {
-    ura_width_e                width_cap;
-    logic [URA_NUM_SPARES-1:0] spare_mask;
-    ura_fec_e                  fec_mode;
-    logic [15:0]               vc_weight;
-    logic [15:0]               ack_timeout;
-    logic [15:0]               nak_timeout;
-    logic [7:0]                marker_quads;
-    logic [4:0]                credit_interval;
-    logic [7:0]                marker_err_limit;
-    logic [23:0]               train_timeout;
+    ura_width_e                 width_cap;
+    logic [URA_NUM_SPARES-1:0]  spare_mask;
+    ura_fec_e                   fec_mode;
+    logic [URA_NUM_VC-1:0][3:0] vc_weight;
+    logic [15:0]                ack_timeout;
+    logic [15:0]                nak_timeout;
+    logic [7:0]                 marker_quads;
+    logic [4:0]                 credit_interval;
+    logic [7:0]                 marker_err_limit;
+    logic [23:0]                train_timeout;
   } config_t;
 
   // Decoded address
@@ -72,19 +72,19 @@ module ura_prt_regs
   logic table_refused;
   logic marker_refused;
   logic [URA_APB_DATA_BITS-1:0] strobe_mask;
-  logic [URA_APB_DATA_BITS-1:0] write_merged;
-  logic [URA_APB_DATA_BITS-1:0] write_ones;
-  logic [URA_APB_DATA_BITS-1:0] read_data;
-  logic [URA_APB_DATA_BITS-1:0] read_data_q;
-  logic [URA_APB_DATA_BITS-1:0] table_read_data;
+  ura_reg_word_t write_merged;
+  ura_reg_word_t write_ones;
+  ura_reg_word_t read_data;
+  ura_reg_word_t read_data_q;
+  ura_reg_word_t table_read_data;
 
   // State
   config_t config_q;
   logic link_up_req_q;
   logic link_down_req_q;
-  logic [URA_IRQ_BITS-1:0] irq_status_q;
-  logic [URA_IRQ_BITS-1:0] irq_enable_q;
-  logic [URA_IRQ_BITS-1:0] irq_set;
+  ura_irq_t irq_status_q;
+  ura_irq_t irq_enable_q;
+  ura_irq_t irq_set;
   ura_link_state_e state_prev_q;
   logic link_was_up_q;
 
@@ -110,8 +110,8 @@ module ura_prt_regs
   assign counter_hit = (word_addr >= WORD_BITS'(COUNTER_FIRST))
       && (word_addr < WORD_BITS'(COUNTER_FIRST + URA_COUNTERS));
   assign counter_index = URA_COUNTER_INDEX_BITS'(word_addr - WORD_BITS'(COUNTER_FIRST));
-  assign table_index = apb_paddr[6+:URA_PRS_INDEX_BITS];
-  assign table_word = apb_paddr[2+:URA_PRS_WORD_BITS];
+  assign table_index = apb_paddr[URA_PRS_INDEX_LSB+:URA_PRS_INDEX_BITS];
+  assign table_word = apb_paddr[URA_PRS_WORD_LSB+:URA_PRS_WORD_BITS];
   assign table_hit = (apb_paddr >= URA_REG_PRS_BASE) && (table_word < URA_PRS_WORD_BITS'(PRS_WORDS));
   assign table_ctrl = (table_word == '0);
 
@@ -128,28 +128,28 @@ module ura_prt_regs
       })
         URA_REG_ID[5:0]: read_data = URA_ID_VALUE;
         URA_REG_LINK_CTRL[5:0]: begin
-          read_data[URA_LINK_CTRL_WIDTH_LSB+:2] = config_q.width_cap;
-          read_data[URA_LINK_CTRL_SPARE_LSB+:2] = config_q.spare_mask;
-          read_data[URA_LINK_CTRL_FEC] = config_q.fec_mode;
+          read_data.link_ctrl.width_cap = config_q.width_cap;
+          read_data.link_ctrl.spare_mask = config_q.spare_mask;
+          read_data.link_ctrl.fec = config_q.fec_mode;
         end
         URA_REG_LINK_STATUS[5:0]: begin
-          read_data[2:0] = lan_csr_status.state;
-          read_data[5:4] = lan_csr_status.tx_width;
-          read_data[7:6] = lan_csr_status.rx_width;
-          read_data[8]   = lan_csr_status.fec_mode;
-          read_data[9]   = lan_csr_status.rx_reversed;
+          read_data.link_status.state = lan_csr_status.state;
+          read_data.link_status.tx_width = lan_csr_status.tx_width;
+          read_data.link_status.rx_width = lan_csr_status.rx_width;
+          read_data.link_status.fec = lan_csr_status.fec_mode;
+          read_data.link_status.rx_reversed = lan_csr_status.rx_reversed;
         end
-        URA_REG_LANE_GOOD[5:0]: read_data[URA_NUM_PHY_LANES-1:0] = lan_csr_status.rx_good_lanes;
-        URA_REG_LANE_LOCKED[5:0]: read_data[URA_NUM_PHY_LANES-1:0] = lan_csr_status.rx_locked_lanes;
-        URA_REG_IRQ_STATUS[5:0]: read_data[URA_IRQ_BITS-1:0] = irq_status_q;
-        URA_REG_IRQ_ENABLE[5:0]: read_data[URA_IRQ_BITS-1:0] = irq_enable_q;
-        URA_REG_VC_WEIGHT[5:0]: read_data[15:0] = config_q.vc_weight;
-        URA_REG_ACK_TIMEOUT[5:0]: read_data[15:0] = config_q.ack_timeout;
-        URA_REG_NAK_TIMEOUT[5:0]: read_data[15:0] = config_q.nak_timeout;
-        URA_REG_MARKER_INTERVAL[5:0]: read_data[9:0] = {config_q.marker_quads, 2'b00};
-        URA_REG_CREDIT_INTERVAL[5:0]: read_data[4:0] = config_q.credit_interval;
-        URA_REG_MARKER_ERR_LIMIT[5:0]: read_data[7:0] = config_q.marker_err_limit;
-        URA_REG_TRAIN_TIMEOUT[5:0]: read_data[23:0] = config_q.train_timeout;
+        URA_REG_LANE_GOOD[5:0]: read_data.lane_mask.lanes = lan_csr_status.rx_good_lanes;
+        URA_REG_LANE_LOCKED[5:0]: read_data.lane_mask.lanes = lan_csr_status.rx_locked_lanes;
+        URA_REG_IRQ_STATUS[5:0]: read_data.irq.irq = irq_status_q;
+        URA_REG_IRQ_ENABLE[5:0]: read_data.irq.irq = irq_enable_q;
+        URA_REG_VC_WEIGHT[5:0]: read_data.vc_weight.weight = config_q.vc_weight;
+        URA_REG_ACK_TIMEOUT[5:0]: read_data.timeout.cycles = config_q.ack_timeout;
+        URA_REG_NAK_TIMEOUT[5:0]: read_data.timeout.cycles = config_q.nak_timeout;
+        URA_REG_MARKER_INTERVAL[5:0]: read_data.marker_interval.quads = config_q.marker_quads;
+        URA_REG_CREDIT_INTERVAL[5:0]: read_data.credit_interval.flits = config_q.credit_interval;
+        URA_REG_MARKER_ERR_LIMIT[5:0]: read_data.marker_err_limit.failures = config_q.marker_err_limit;
+        URA_REG_TRAIN_TIMEOUT[5:0]: read_data.train_timeout.cycles = config_q.train_timeout;
         default: read_data = '0;
       endcase
     end
@@ -171,13 +171,14 @@ module ura_prt_regs
   // A valid entry naming no channel is refused, because its records would
   // match no receive queue and their credit would never come back
   assign table_refused = table_hit && apb_pwrite && ((lan_csr_status.state != URA_LINK_DOWN)
-      || (table_ctrl && (write_merged[URA_PRS_LEN_BASE_LSB+:6] > URA_PRS_LEN_BASE_MAX))
-      || (table_ctrl && write_merged[URA_PRS_VALID]
-      && (write_merged[URA_PRS_CHAN_LSB+:3] >= 3'(URA_NUM_CHAN))));
+      || (table_ctrl && (write_merged.prs_ctrl.len_base > URA_PRS_LEN_BASE_MAX))
+      || (table_ctrl && write_merged.prs_ctrl.valid
+      && (write_merged.prs_ctrl.chan >= 3'(URA_NUM_CHAN))));
 
   // An interval below four beats would leave no flit beat between markers
   assign marker_refused = ctrl_hit && apb_pwrite
-      && (word_addr == WORD_BITS'(URA_REG_MARKER_INTERVAL >> 2)) && (write_merged[9:2] == '0);
+      && (word_addr == WORD_BITS'(URA_REG_MARKER_INTERVAL >> 2))
+      && (write_merged.marker_interval.quads == '0);
 
   assign apb_pslverr = access && (!(ctrl_hit || counter_hit || table_hit) || table_refused
       || marker_refused);
@@ -206,7 +207,7 @@ module ura_prt_regs
       config_q.vc_weight <= {URA_NUM_VC{URA_WEIGHT_RESET}};
       config_q.ack_timeout <= URA_ACK_TIMEOUT_RESET;
       config_q.nak_timeout <= URA_NAK_TIMEOUT_RESET;
-      config_q.marker_quads <= URA_MARKER_INTERVAL_RESET[9:2];
+      config_q.marker_quads <= URA_MARKER_INTERVAL_RESET.quads;
       config_q.credit_interval <= URA_CREDIT_INTERVAL_RESET;
       config_q.marker_err_limit <= URA_MARKER_ERR_LIMIT_RESET;
       config_q.train_timeout <= URA_TRAIN_TIMEOUT_RESET;
@@ -217,19 +218,19 @@ module ura_prt_regs
       })
         URA_REG_LINK_CTRL[5:0]: begin
           // The reserved width code 3 is kept as 4 lanes
-          config_q.width_cap <= (write_merged[URA_LINK_CTRL_WIDTH_LSB+:2] == 2'd3) ?
-              URA_WIDTH_4 : ura_width_e'(write_merged[URA_LINK_CTRL_WIDTH_LSB+:2]);
-          config_q.spare_mask <= write_merged[URA_LINK_CTRL_SPARE_LSB+:2];
-          config_q.fec_mode <= ura_fec_e'(write_merged[URA_LINK_CTRL_FEC]);
+          config_q.width_cap <= (write_merged.link_ctrl.width_cap == 2'd3) ?
+              URA_WIDTH_4 : ura_width_e'(write_merged.link_ctrl.width_cap);
+          config_q.spare_mask <= write_merged.link_ctrl.spare_mask;
+          config_q.fec_mode <= ura_fec_e'(write_merged.link_ctrl.fec);
         end
-        URA_REG_IRQ_ENABLE[5:0]: irq_enable_q <= write_merged[URA_IRQ_BITS-1:0];
-        URA_REG_VC_WEIGHT[5:0]: config_q.vc_weight <= write_merged[15:0];
-        URA_REG_ACK_TIMEOUT[5:0]: config_q.ack_timeout <= write_merged[15:0];
-        URA_REG_NAK_TIMEOUT[5:0]: config_q.nak_timeout <= write_merged[15:0];
-        URA_REG_MARKER_INTERVAL[5:0]: config_q.marker_quads <= write_merged[9:2];
-        URA_REG_CREDIT_INTERVAL[5:0]: config_q.credit_interval <= write_merged[4:0];
-        URA_REG_MARKER_ERR_LIMIT[5:0]: config_q.marker_err_limit <= write_merged[7:0];
-        URA_REG_TRAIN_TIMEOUT[5:0]: config_q.train_timeout <= write_merged[23:0];
+        URA_REG_IRQ_ENABLE[5:0]: irq_enable_q <= write_merged.irq.irq;
+        URA_REG_VC_WEIGHT[5:0]: config_q.vc_weight <= write_merged.vc_weight.weight;
+        URA_REG_ACK_TIMEOUT[5:0]: config_q.ack_timeout <= write_merged.timeout.cycles;
+        URA_REG_NAK_TIMEOUT[5:0]: config_q.nak_timeout <= write_merged.timeout.cycles;
+        URA_REG_MARKER_INTERVAL[5:0]: config_q.marker_quads <= write_merged.marker_interval.quads;
+        URA_REG_CREDIT_INTERVAL[5:0]: config_q.credit_interval <= write_merged.credit_interval.flits;
+        URA_REG_MARKER_ERR_LIMIT[5:0]: config_q.marker_err_limit <= write_merged.marker_err_limit.failures;
+        URA_REG_TRAIN_TIMEOUT[5:0]: config_q.train_timeout <= write_merged.train_timeout.cycles;
         default: ;
       endcase
     end
@@ -242,9 +243,9 @@ module ura_prt_regs
       link_down_req_q <= 1'b0;
     end else begin
       link_up_req_q <= write_ok && ctrl_hit && (word_addr == WORD_BITS'(URA_REG_LINK_CTRL >> 2))
-          && write_ones[URA_LINK_CTRL_UP] && !write_ones[URA_LINK_CTRL_DOWN];
+          && write_ones.link_ctrl.up && !write_ones.link_ctrl.down;
       link_down_req_q <= write_ok && ctrl_hit && (word_addr == WORD_BITS'(URA_REG_LINK_CTRL >> 2))
-          && write_ones[URA_LINK_CTRL_DOWN];
+          && write_ones.link_ctrl.down;
     end
   end
 
@@ -302,12 +303,12 @@ module ura_prt_regs
   // Interrupt status, set wins over a clear in the same cycle
   always_comb begin
     irq_set = '0;
-    irq_set[URA_IRQ_PROTOCOL_ERROR] = prt_lan_fatal;
-    irq_set[URA_IRQ_LINK_DOWN] = lan_evt_q.down && link_was_up_q;
-    irq_set[URA_IRQ_LINK_UP] = (lan_csr_status.state == URA_LINK_ACTIVE)
+    irq_set.protocol_error = prt_lan_fatal;
+    irq_set.link_down = lan_evt_q.down && link_was_up_q;
+    irq_set.link_up = (lan_csr_status.state == URA_LINK_ACTIVE)
         && (state_prev_q != URA_LINK_ACTIVE);
-    irq_set[URA_IRQ_RECOVERY] = lan_evt_q.recovery;
-    irq_set[URA_IRQ_TRAIN_TIMEOUT] = lan_evt_q.train_timeout;
+    irq_set.recovery = lan_evt_q.recovery;
+    irq_set.train_timeout = lan_evt_q.train_timeout;
   end
 
   // The DOWN actions also run when a recovery restarts as a fresh start or
@@ -318,7 +319,7 @@ module ura_prt_regs
       link_was_up_q <= 1'b0;
     end else if (lan_evt_q.down) begin
       link_was_up_q <= 1'b0;
-    end else if (irq_set[URA_IRQ_LINK_UP]) begin
+    end else if (irq_set.link_up) begin
       link_was_up_q <= 1'b1;
     end
   end
@@ -327,7 +328,7 @@ module ura_prt_regs
     if (!rst_n) begin
       irq_status_q <= '0;
     end else if (write_ok && ctrl_hit && (word_addr == WORD_BITS'(URA_REG_IRQ_STATUS >> 2))) begin
-      irq_status_q <= (irq_status_q & ~write_ones[URA_IRQ_BITS-1:0]) | irq_set;
+      irq_status_q <= (irq_status_q & ~write_ones.irq.irq) | irq_set;
     end else if (irq_set != '0) begin
       irq_status_q <= irq_status_q | irq_set;
     end
