@@ -154,6 +154,16 @@ used.
 The register map itself is given in interface.rst. The notes below cover how
 the register file is built and the cases the map leaves open.
 
+Each register layout of the map is a packed struct in ``ura_ports_pkg``,
+named after the register (``ura_link_ctrl_reg_t``, ``ura_prs_ctrl_reg_t`` and
+so on), with the map's field names and with the reserved bits named by their
+positions. Registers that share a layout share a struct, for example
+``ura_irq_reg_t`` for IRQ_STATUS and IRQ_ENABLE. The union ``ura_reg_word_t``
+lays every struct over one 32-bit word, and the register file and the parser
+table reach fields only through it, so a field is placed in one spot.
+``sw/ura_regs.h`` is written by hand and must be kept in step with these
+structs.
+
 Link control
 ~~~~~~~~~~~~
 
