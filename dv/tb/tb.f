@@ -21,5 +21,7 @@ dv/sva/ura_strm_checker.sv
 dv/sva/ura_vc_checker.sv
 dv/sva/ura_vc_ram_queue_checker.sv
 dv/sva/ura_strm_ring_checker.sv
+dv/sva/ura_prt_skid_checker.sv
+dv/sva/ura_prt_track_checker.sv
 dv/tb/zlib_dpi.c
 -LDFLAGS -lz

@@ -10,4 +10,5 @@ rtl/ports/ura_prt_strm_out.sv
 dv/sva/ura_fifo_checker.sv
 dv/sva/ura_strm_checker.sv
 dv/sva/ura_strm_ring_checker.sv
+dv/sva/ura_prt_skid_checker.sv
 dv/unit/strm/tb_strm.sv
