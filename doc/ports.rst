@@ -326,4 +326,13 @@ checker ``ura_ports_checker`` adds the handshake stability, RLAST count,
 outstanding bounds, W-after-AW, APB and message stability assertions, and
 checks that every ready and valid is low in reset and in the first cycle
 after it. ``ura_strm_checker`` is bound into the stream front ends as well.
+The register slices and the outstanding transaction trackers have their own
+checkers. ``ura_prt_skid_checker`` runs a two-entry reference queue beside
+every slice, so a record that is lost, doubled or overtaken, a ready high
+while the slice is full or in the first cycle after reset, and a flush that
+keeps the wrong record all fail at once. ``ura_prt_track_checker`` keeps its
+own list of outstanding bursts and checks every beat lookup and every drain
+offer of the tracker against it. It also asserts that the owner never
+allocates into a full tracker, because the tracker has no ready and would
+drop the burst.
 

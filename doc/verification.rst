@@ -703,7 +703,7 @@ Assertions
 Every unit has a checker module in ``dv/sva`` that ends with a ``bind``
 statement, so the checker is placed inside every instance of the unit it
 checks. The unit testbenches list their own checkers in their ``tb.f``, and
-the top-level file list ``dv/tb/tb.f`` lists all eleven, so every top-level
+the top-level file list ``dv/tb/tb.f`` lists all thirteen, so every top-level
 test runs with every checker in both adapters (for example
 ``tb_top.dut_a.u_rty.u_rty_checker.a_replay_port``).
 
@@ -795,6 +795,21 @@ to the simulator arguments.
      - ``ura_prt_strm_ring``
      - every byte read back equal to the byte last written at its ring
        position, so no write lands outside its own bytes
+   * - ``ura_prt_skid_checker``
+     - ``ura_prt_skid``
+     - records leaving in the order they were taken and each exactly once,
+       against a two-entry reference queue, the output held until taken, the
+       count equal to the reference and at most 2, the ready low when full
+       and in the first cycle after reset, and a flush that empties the slice
+       and drops a record taken in its cycle, keeping a waiting output record
+       when ``FLUSH_MAIN`` is clear
+   * - ``ura_prt_track_checker``
+     - ``ura_prt_track``
+     - the count and stale flag against a reference list of outstanding
+       bursts in allocation order, no allocation into a full table, every
+       beat taken by the oldest burst of its ID with the right last and stale
+       flags, and drain offers only of stale oldest bursts whose W burst is
+       complete (``USE_TAG``), started bursts first, with the right last flag
 
 Every assertion of the unit testbenches also runs at the top level, and none
 is left out. One rule needed care there. The scheduler gates its receive
