@@ -154,6 +154,16 @@ used.
 The register map itself is given in interface.rst. The notes below cover how
 the register file is built and the cases the map leaves open.
 
+Each register layout of the map is a packed struct in ``ura_ports_pkg``,
+named after the register (``ura_link_ctrl_reg_t``, ``ura_prs_ctrl_reg_t`` and
+so on), with the map's field names and with the reserved bits named by their
+positions. Registers that share a layout share a struct, for example
+``ura_irq_reg_t`` for IRQ_STATUS and IRQ_ENABLE. The union ``ura_reg_word_t``
+lays every struct over one 32-bit word, and the register file and the parser
+table reach fields only through it, so a field is placed in one spot.
+``sw/ura_regs.h`` is written by hand and must be kept in step with these
+structs.
+
 Link control
 ~~~~~~~~~~~~
 
@@ -316,4 +326,13 @@ checker ``ura_ports_checker`` adds the handshake stability, RLAST count,
 outstanding bounds, W-after-AW, APB and message stability assertions, and
 checks that every ready and valid is low in reset and in the first cycle
 after it. ``ura_strm_checker`` is bound into the stream front ends as well.
+The register slices and the outstanding transaction trackers have their own
+checkers. ``ura_prt_skid_checker`` runs a two-entry reference queue beside
+every slice, so a record that is lost, doubled or overtaken, a ready high
+while the slice is full or in the first cycle after reset, and a flush that
+keeps the wrong record all fail at once. ``ura_prt_track_checker`` keeps its
+own list of outstanding bursts and checks every beat lookup and every drain
+offer of the tracker against it. It also asserts that the owner never
+allocates into a full tracker, because the tracker has no ready and would
+drop the burst.
 
