@@ -260,7 +260,8 @@ A receive lane locks after 4 good training words in a row, where good means the 
 The lane number must be k or 17-k on receive lane k.
 The first gives a straight lane and the second a reversed one (receive lane k carrying transmit lane 17-k).
 The orientation with more locked lanes wins, and failed lanes are left out.
-The receiver acts on a set of locked lanes only once the set has stayed the same for ``marker_interval`` + 64 beats, counted on the valid words of its lanes, and for at least 63 cycles.
+The receiver acts on a set of locked lanes only once the set has stayed the same for ``marker_interval`` + 64 beats, counted on the valid words of its lanes.
+A beat takes at least one cycle, so the wait is at least 68 cycles at any lane rate.
 It is then locked if the set gives at least 4 usable lanes, and otherwise it gives up and goes DOWN.
 With no lane locked at all the receiver keeps waiting, as for a peer that has not been brought up yet, and only the training timeout takes it DOWN.
 The wait is this long because a peer that is still ACTIVE sends flits for up to one marker period after our training words reach it, and payload made of training words, with the locked bit set, can lock lanes and show the peer as locked in that time.

@@ -26,7 +26,6 @@ package ura_lan_pkg;
 
   // Training and deskew thresholds
   localparam int unsigned URA_LAN_LOCK_WORDS = 4;
-  localparam int unsigned URA_LAN_SETTLE_BITS = 6;
   localparam logic [URA_LAN_COUNT_BITS-1:0] URA_LAN_ALIGN_AHEAD = 8'd4;
   localparam logic [URA_LAN_FIFO_COUNT_BITS-1:0] URA_LAN_ALIGN_FILL_LIMIT = 4'd6;
   localparam int unsigned URA_LAN_LOST_LANES = 3;

@@ -81,8 +81,6 @@ module ura_lan_rx
   logic orient_reversed;
   ura_lan_mask_t lock_mask;
   ura_lan_mask_t lock_mask_q;
-  logic [URA_LAN_SETTLE_BITS-1:0] settle_q;
-  logic settled;
   logic [URA_LAN_FEW_BITS-1:0] few_beats_q;
   logic [URA_LAN_FEW_BITS-1:0] few_limit;
   logic few_waited;
@@ -206,7 +204,7 @@ module ura_lan_rx
 
   // Orientation and lock. The orientation with more locked lanes wins, and we
   // call the receiver locked once that set of lanes has stayed the same for
-  // the settle time, which lets lanes that trail by the skew join it.
+  // long enough that lanes trailing by the skew have joined it.
   always_comb begin
     straight_count = '0;
     reversed_count = '0;
@@ -218,7 +216,6 @@ module ura_lan_rx
 
   assign orient_reversed = (reversed_count > straight_count);
   assign lock_mask = (orient_reversed ? locked_reversed : locked_straight) & ~failed;
-  assign settled = (settle_q == '1);
 
   // A peer that is still ACTIVE sends flits for up to a marker period after
   // our training words reach it, and their payload can lock lanes, with the
@@ -233,7 +230,6 @@ module ura_lan_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_mask_q <= '0;
-      settle_q <= '0;
       few_beats_q <= '0;
       locked_q <= 1'b0;
       too_few_q <= 1'b0;
@@ -241,7 +237,6 @@ module ura_lan_rx
       good_lanes_q <= '0;
     end else if (lock_clear) begin
       lock_mask_q <= '0;
-      settle_q <= '0;
       few_beats_q <= '0;
       locked_q <= 1'b0;
       too_few_q <= 1'b0;
@@ -250,18 +245,12 @@ module ura_lan_rx
     end else if (locking) begin
       lock_mask_q <= lock_mask;
       if (lock_mask != lock_mask_q || lock_mask == '0) begin
-        settle_q <= '0;
         few_beats_q <= '0;
-      end else begin
-        if (!settled) begin
-          settle_q <= settle_q + 1'b1;
-        end
-        if (!few_waited && ((lane_valid_r1 & lock_mask) != '0)) begin
-          few_beats_q <= few_beats_q + 1'b1;
-        end
+      end else if (!few_waited && ((lane_valid_r1 & lock_mask) != '0)) begin
+        few_beats_q <= few_beats_q + 1'b1;
       end
-      locked_q <= settled && few_waited && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
-      too_few_q <= settled && few_waited && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
+      locked_q <= few_waited && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
+      too_few_q <= few_waited && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
       reversed_q <= orient_reversed;
       good_lanes_q <= lock_mask;
     end

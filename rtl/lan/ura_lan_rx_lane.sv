@@ -36,6 +36,11 @@ module ura_lan_rx_lane
   localparam int unsigned RunBits = $clog2(URA_LAN_LOCK_WORDS + 1);
   localparam int unsigned PtrBits = $clog2(URA_LAN_FIFO_DEPTH);
 
+  // The FIFO pointers wrap on overflow, so the depth must be a power of two
+  if ((1 << PtrBits) != URA_LAN_FIFO_DEPTH) begin : g_depth_check
+    $error("ura_lan_rx_lane URA_LAN_FIFO_DEPTH must be a power of two");
+  end
+
   ura_lan_word_t lane_word_q;
   logic lane_valid_q;
   logic lane_deskew_q;
