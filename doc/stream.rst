@@ -333,11 +333,12 @@ PHY.
    * - 2
      - output register on ``m_axis``
 
-``prt_vc_strm_ready_r6`` is the slice's ready. A record leaving the slice
-that cannot be taken in its cycle waits in a one-record skid register, and the ready stays low while
-the skid is full. The skid is used only when the ring has no room for the
-record or a record that starts a packet finds both packet slots in use. The
-check for room counts the bytes that the ring alone is sure to send this
+``prt_vc_strm_ready_r6`` is the slice's input ready, a flop output. The
+record at the slice output leaves it only when the ring takes or drops it, so
+a record that cannot be taken in its cycle stays there, and the slice's ready
+drops once its second record is in. A record waits only when the ring has no
+room for it or a record that starts a packet finds both packet slots in use.
+The check for room counts the bytes that the ring alone is sure to send this
 cycle (a full beat, or the last beat of a finished front packet), because a
 record can only add to that beat. This keeps the beat that the record itself
 completes out of the decision, and a record that starts a third packet is

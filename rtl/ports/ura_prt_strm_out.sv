@@ -52,26 +52,19 @@ module ura_prt_strm_out
   } unpacked_t;
 
   logic flush;
-  logic run_q;
 
   assign flush = lan_all_down;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
 
   // Input slice
   // The receive queue's SRAM read data arrives about 5 ns into the cycle at
   // the slow corner, too late for the unpacking and beat logic behind it, so
-  // every record is registered here first. The slice empties at link-down,
-  // and what it held counts as held data.
-  logic slice_valid_r7;
-  logic slice_ready_r7;
-  ura_strm_rec_t slice_rec_r7;
+  // every record is registered here first. A record the ring cannot take
+  // stays at the slice output, whose input ready is still a flop. The slice
+  // empties at link-down, and what it held counts as held data.
+  logic rec_valid;
+  logic rec_ready;
+  logic rec_done;
+  ura_strm_rec_t rec;
   logic [1:0] slice_count;
 
   ura_prt_skid #(
@@ -83,42 +76,13 @@ module ura_prt_strm_out
       .in_valid(vc_prt_strm_valid_r6),
       .in_ready(prt_vc_strm_ready_r6),
       .in_data(vc_prt_strm_rec_r6),
-      .out_valid(slice_valid_r7),
-      .out_ready(slice_ready_r7),
-      .out_data(slice_rec_r7),
+      .out_valid(rec_valid),
+      .out_ready(rec_ready),
+      .out_data(rec),
       .count(slice_count)
   );
 
-  // Record skid
-  // The ready is a flop output, so a record that the ring cannot take in
-  // its arrival cycle waits here and goes first once there is room.
-  logic skid_valid_q;
-  ura_strm_rec_t skid_q;
-  logic rec_in_take;
-  logic rec_valid;
-  logic rec_done;
-  ura_strm_rec_t rec;
-
-  assign slice_ready_r7 = run_q && !skid_valid_q;
-  assign rec_in_take = slice_valid_r7 && slice_ready_r7 && !flush;
-  assign rec_valid = skid_valid_q || rec_in_take;
-  assign rec = skid_valid_q ? skid_q : slice_rec_r7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_valid_q <= 1'b0;
-    end else if (flush) begin
-      skid_valid_q <= 1'b0;
-    end else begin
-      skid_valid_q <= rec_valid && !rec_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_in_take && !rec_done) begin
-      skid_q <= slice_rec_r7;
-    end
-  end
+  assign rec_ready = rec_done;
 
   // Unpack: chunk size, bytes of each packet, stamp removed
   logic [CHUNK_COUNT_BITS-1:0] chunk_bytes;
@@ -396,7 +360,7 @@ module ura_prt_strm_out
   logic held;
   logic rec_dropped;
 
-  assign held = skid_valid_q || pkt_a_q.valid || (slice_count != '0);
+  assign held = pkt_a_q.valid || (slice_count != '0);
   assign rec_dropped = (flush && vc_prt_strm_valid_r6 && prt_vc_strm_ready_r6)
       || (rec_valid && !flush && orphan);
   assign strm_out_drops = 2'(flush && held) + 2'(rec_dropped);
