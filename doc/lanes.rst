@@ -274,6 +274,7 @@ Deskew
 ------
 
 Each receive lane has its own 8-word deskew FIFO, written from the lane input register from DESKEW on.
+Its pointers wrap freely, so elaboration stops with an error if ``URA_LAN_FIFO_DEPTH`` is not a power of two.
 An empty FIFO shows the input register as its head, so the lane that arrives last adds no cycle.
 To align, we take the beat count c of the first deskew word at the head of the reference lane (the receive lane carrying logical lane 0) and set the target to c+4.
 Every good lane then drops words until its head is a deskew word with the target count and holds there.
