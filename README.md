@@ -6,99 +6,104 @@ lanes and 2 spare lanes in each direction, and carry AXI4, AXI4-Stream and
 message traffic in 64-byte flits with CRC-32, three-way byte-correcting FEC and
 go-back-N replay. It runs on one 64 MHz clock and targets IHP SG13G2.
 
+This is not release 1.0 yet: most units have not been laid out, and the
+top-level test has not run on the whole netlist (see Known issues).
+
 ```
-          AXI4 sub   AXI4 mgr   stream in/out   messages   APB
-             |          |            |             |        |
-        +----+----------+------------+-------------+--------+----+
-        |                  Ports and CSRs (ura_ports)              |
-        +----------------------------+-----------------------------+
-             records (7 channels)    |     records (7 channels)
-        +----------------------------+-----------------------------+
-        |      VC scheduler, credit manager, receive queues (ura_vc) |
-        +--------------+----------------------------+--------------+
-                       | one record/cycle           ^ one record/cycle
-        +--------------v-----------+   +------------+--------------+
-        | Formatter (ura_fmt)      |   | Parser (ura_prs)           |
-        | 256-word microcode ROM   |   | payload FIFO, 32-entry     |
-        | 512-bit shifter, packer  |   | table, 8 field extractors  |
-        +--------------+-----------+   +------------^--------------+
-                       | payload                    | payload
-        +--------------v----------------------------+--------------+
-        |  Retry (ura_rty): sequence, ACK/NAK, replay buffer, credit   |
-        +--------------+----------------------------^--------------+
-        +--------------v----------------------------+--------------+
-        |  Integrity (ura_itg): CRC-32, FEC encode / decode           |
-        +--------------+----------------------------^--------------+
-        +--------------v----------------------------+--------------+
-        |  Lanes (ura_lan): training, deskew, markers, striping       |
-        +--------------+----------------------------^--------------+
-                       |  18 x 32-bit lanes each way |
-                      PHY transmit               PHY receive
+        radar front-end chiplet                   processor die
+
+   APB  AXI4 sub, mgr  stream  msg         APB  AXI4 sub, mgr  stream  msg
+    |         |          |      |           |         |          |      |
+ +--v---------v----------v------v--+     +--v---------v----------v------v--+
+ |           ura_top (A)           |====>|           ura_top (B)           |
+ |                                 |<====|                                 |
+ +---------------------------------+     +---------------------------------+
+           16 data and 2 spare lanes of 32-bit words each way
+
+ Inside each ura_top:
+
+    APB      AXI4 sub    AXI4 mgr    AXI4-Stream in/out    msg in/out
+     |          |           |                |                  |
+ +---v----------v-----------v----------------v------------------v---+
+ | ura_ports   register file, AXI subordinate and manager,          |
+ |             stream input and output, message ports               |
+ +---------------+--------------------------------^-----------------+
+                 | records, 7 channels            | records
+ +---------------v--------------------------------+-----------------+
+ | ura_vc      VC scheduler, credit, receive queues                 |
+ |             [SRAM: W, R and STRM queues, 25 x 2P 64x32]          |
+ +---------------+--------------------------------^-----------------+
+                 | one record a cycle             | one record a cycle
+ +---------------v---------------+  +-------------+-----------------+
+ | ura_fmt  256-word microcode   |  | ura_prs  payload FIFO,        |
+ |          ROM, packing window  |  |          32-entry table,      |
+ |                               |  |          8 field extractors   |
+ +---------------+---------------+  +-------------^-----------------+
+                 | payloads                       | payloads
+ +---------------v--------------------------------+-----------------+
+ | ura_rty     sequence numbers, ACK/NAK, credit blocks, replay     |
+ |             [SRAM: replay buffer, 8 x 1P 64x64]                  |
+ +---------------+--------------------------------^-----------------+
+ | ura_itg     CRC-32 and FEC encode, FEC decode and CRC check      |
+ +---------------+--------------------------------^-----------------+
+ | ura_lan     training, markers, deskew, lane map and striping,    |
+ |             repair and degrade, lane health                      |
+ +---------------+--------------------------------^-----------------+
+                 | phy_tx_data, 18 x 32           | phy_rx_data, 18 x 32
+                 v  to the peer                   |  from the peer
 ```
 
-## Status
+## Features
 
-Two adapters carry AXI4 reads and writes, AXI4-Stream packets and messages in
-both directions through a channel model with per-lane skew, lane rates from
-0.256 to 2.048 Gb/s, bit errors, stuck, dead and reversed lanes. A reference
-model written from the specification checks every transaction and every flit
-byte on the lanes. What works today:
-
-- all seven units at their final boundaries, with the final top-level ports,
-  and every front end connected;
 - AXI4 subordinate and manager with every burst type, narrow transfers and
   strobes, 32 reads and 32 writes outstanding, and SLVERR completion at link
-  DOWN;
-- AXI4-Stream input (tkeep compaction, chunking, timestamp) and output
-  (input register slice, repacking, truncation at DOWN), and the 64-bit
-  message FIFO both ways;
-- the APB register file with counters, drop counters, per-physical-lane
+  DOWN.
+- AXI4-Stream input (tkeep compaction, chunking, timestamp) and output (input
+  register slice, repacking, truncation at DOWN), and the 64-bit message port
+  both ways.
+- The APB register file with counters, drop counters, per-physical-lane
   correction counts, interrupts and the parser table, and the C header
-  `sw/ura_regs.h`. `LINK_DOWN` is raised by every DOWN of a link that had
-  come up, a restart in a recovery included, and the writes that would stall
-  the link (a valid parser entry of channel 7, a marker interval below 4)
-  get PSLVERR;
-- the VC scheduler with weighted round robin, absolute credit accounting and
-  receive queues in SRAM macros behind the RAM wrapper, every macro pin
-  driven by a flop;
-- the microcoded formatter, whose ROM image is a parameter (`IMAGE` of
+  `sw/ura_regs.h`. `LINK_DOWN` is raised by every DOWN of a link that had come
+  up, a restart in a recovery included. Writes that would stall the link (a
+  valid parser entry of channel 7, a marker interval below 4) get PSLVERR.
+- The VC scheduler with weighted round robin, absolute credit accounting and
+  receive queues, the W, R and stream queues in SRAM macros.
+- The microcoded formatter, whose ROM image is a parameter (`IMAGE` of
   `ura_fmt`, `FMT_IMAGE` of `ura_top`, with `FORMAT` picking a shipped set).
-  Three sets ship: the default set and a bit-dense set, whose programs are
-  one word each, and a sequenced set whose programs take up to five words
-  with compare-branches and accumulator arithmetic. Each set has its own
-  top-level build;
-- the table-driven parser with a shifting payload FIFO that registers the
+  Three sets ship, each with its own top-level build: the default and the
+  bit-dense set, whose programs are one word each, and a sequenced set whose
+  programs take up to five words with compare-branches and accumulator
+  arithmetic.
+- The table-driven parser: a shifting payload FIFO that registers the
   presence and credit-strip selects of its head and next payloads, a framer
-  with local copies of the slot position and framing fields, and eight
-  extractors;
-- CRC-32, FEC encoding and the composite-field FEC decoder that corrects one
-  symbol per way;
-- go-back-N retry with piggybacked ACKs, NAKs, ACK timeouts held outside
-  ACTIVE, and a replay buffer in SRAM macros whose pins are driven by a
-  request register;
-- training with bring-up through single bit errors, deskew of up to 3 cycles,
-  CONFIG exchange, markers at fixed beat positions, lane reversal, spare
-  repair, degrade to 8 and 4 lanes under traffic, recovery, and a link-down
-  notice that no payload can imitate. A lane set is acted on only after it
-  has held for a marker interval, so payload forging training words cannot
-  end a recovery;
-- idle NULL flits that give way to the next flit, so a lone record meets its
-  latency bound at every lane rate;
-- every bound assertion checker of `dv/sva` in both adapters of the
-  top-level testbench, as well as in the unit testbenches;
-- line, branch and cover-point coverage (`make coverage`), SymbiYosys proofs
-  of the FIFOs, the parser table guard, the retry link, the credit loop, the
-  stream ring at its built 128 bytes and mutant M25 (`make formal`, all but
-  one cover task by induction), and 30 mutants (`make mutants`), all three
-  in CI;
-- every unit synthesized on its own, and the whole design synthesized, on
-  IHP SG13G2 with no failing path after buffering;
-- gate-level checks: the whole-design netlist leaves reset with every control
-  output known, and unit netlists pass a top-level test in place of their
-  RTL.
-
-This is not release 1.0 yet: most units have not been laid out, and the
-top-level test has not run on the whole netlist. See Known issues.
+  with local copies of the slot position and framing fields, and eight field
+  extractors.
+- CRC-32, FEC encoding and a composite-field FEC decoder that corrects one
+  symbol per way.
+- Go-back-N retry with piggybacked ACKs, NAKs, ACK timeouts held outside
+  ACTIVE, and a replay buffer in SRAM macros behind a request register.
+- Training that survives single bit errors, deskew of up to 3 cycles, CONFIG
+  exchange, markers at fixed beat positions, lane reversal, spare repair,
+  degrade to 8 and 4 lanes under traffic, recovery, and a link-down notice
+  that no payload can imitate. A set of locked lanes is acted on only after
+  it has held for a marker interval, so payload forging training words cannot
+  end a recovery.
+- Idle NULL flits that give way to the next flit, so a lone record meets its
+  latency bound at every lane rate.
+- SRAM macro inputs launched from a falling-edge copy in the RAM wrappers, for
+  the macros' hold time.
+- Verification: two adapters back to back through a channel model with
+  per-lane skew, lane rates from 0.256 to 2.048 Gb/s, bit errors and stuck,
+  dead and reversed lanes, with a reference model written from the
+  specification that checks every transaction and every flit byte on the
+  lanes. Every bound checker of `dv/sva` runs in both adapters and in the unit
+  testbenches. CI runs line, branch and cover-point coverage
+  (`make coverage`), SymbiYosys proofs of the FIFOs, the parser table guard,
+  the retry link, the credit loop, the stream ring at its built 128 bytes and
+  mutant M25 (`make formal`), and 30 mutants (`make mutants`).
+- Synthesis of every unit and of the whole design on IHP SG13G2, and
+  gate-level checks of the netlists (reset to known outputs, unit netlists in
+  a top-level test).
 
 ## Using it
 
@@ -182,6 +187,14 @@ Features and checks not finished:
   synthesis of `51d9349` was timed but not simulated.
 - `make regress` ran on `e1a5eed`; on the final RTL only the default build's
   full list and the gate were run (see the table).
+- Every figure of the table that names a commit was measured on `80350a4`
+  or earlier, before these RTL changes: the falling-edge copies of the SRAM
+  macro inputs, the register layouts in the ports package, the stream output
+  without its record skid register, the lanes receiver without its settle
+  counter, and the bound checkers of the register slice and the transaction
+  tracker. The falling-edge copies exist only in the SRAM-macro build, which
+  `make lint` and the retry and scheduler unit testbenches use. The top-level
+  testbench runs the behavioural arrays.
 - CI. No complete `.ci/run` has passed on the final tree: the last one
   stopped at the coverage step on an exclusion the register file change had
   moved, which is fixed and whose report passes on the same data, and formal
@@ -208,9 +221,11 @@ Known weaknesses:
 - A side's ACK timer still runs while it stays ACTIVE after its peer has
   left, for up to one marker period, so `ACK_TIMEOUT` must be longer than
   that to keep one replay per recovery.
-- The SRAM macro pins of `ura_rty` and `ura_vc` need hold buffers in layout
-  (-0.274 and -0.241 ns before repair), now on flop-to-macro nets with about
-  14 ns of setup slack.
+- The SRAM macro pins of `ura_rty` and `ura_vc` needed hold buffers in layout
+  (-0.274 and -0.241 ns before repair), on flop-to-macro nets with about 14 ns
+  of setup slack. The RAM wrappers now copy every macro input on the falling
+  clock edge, which leaves half a cycle of hold and of setup at each pin
+  (design review row 44), and no synthesis or layout has timed that yet.
 - Stream packets of 256 bytes reach about 94% of payload capacity (the
   target applies from 1 KB).
 - `ber_marker_window` is the longest gate run, about 180 s of CPU time
