@@ -10,7 +10,8 @@ end wired added rows 23 to 29, and a review of the coverage, formal, mutant
 and first layout work added rows 30 to 38. An audit of the documents against
 the RTL before release added rows 39 to 41, and the first whole-design
 timing run of that RTL added row 42. Row 43 came from a top-level test that
-forges locked training words in stream payload.
+forges locked training words in stream payload, and row 44 from the second
+``ura_rty`` layout.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +290,8 @@ forges locked training words in stream payload.
        entry. A replay flit waits at the RAM output and one more in a skid
        register, so a replay still sends one flit a cycle. The flit is built
        from the offer, so ``lan_all_active`` no longer reaches
-       ``rty_itg_flit_t3``.
+       ``rty_itg_flit_t3``. Row 44 later put a falling-edge copy between the
+       register and the macro.
      - retry unit testbench seeds 1 and 2; ``rty_link`` prove, progress and
        reach (``make formal``); retry checker ``a_replay_port`` and
        ``a_ram_read_written``; ``latency``, ``latency_all_kinds``,
@@ -306,7 +308,8 @@ forges locked training words in stream payload.
        registered one cycle ahead. Two holding slots, reserved in record
        order by reads and by records written straight in, keep the port
        behaviour and one record a cycle. A read and a write in one cycle
-       always name different entries.
+       always name different entries. Row 44 later put a falling-edge copy
+       between these registers and the macro.
      - ``ura_vc_ram_queue_checker`` (no collision, live read, head ready);
        ``vc_credit`` credit and service by induction (``make formal``);
        scheduler unit testbench; ``latency_all_kinds``,
@@ -448,7 +451,8 @@ forges locked training words in stream payload.
        met timing, because the unit runs give every port a 30% budget.
      - medium
      - The stream output registers every record in a two-record slice with
-       a flop ready, which empties at link-down. Lone stream records now reach
+       a flop ready, which empties at link-down. A record that the ring
+       cannot take waits at the slice output. Lone stream records now reach
        ``m_axis_tvalid`` 8 cycles after the PHY, at the bound, and goodput is
        unchanged.
      - ``make synth`` on ``e1a5eed`` found the path, and on ``51d9349``
@@ -468,11 +472,12 @@ forges locked training words in stream payload.
      - Every lane set, not only one of fewer than 4 lanes, must hold for
        ``MARKER_INTERVAL`` + 64 beats of its lanes before the receiver acts
        on it. By then the peer's own training words have changed the set.
-       Each training and recovery takes about one marker period longer.
+       Each training and recovery takes about one marker period longer. The
+       63-cycle settle count, which this hold always outlasts, was then
+       removed.
      - ``forged_lock_recovery`` (8 and 16 lanes, every request offset, both
        sides), ``notice_payload_all_beats``, ``peer_down_below_4``; lanes
        unit testbench
-
    * - 44
      - The SRAM macros need 0.34 to 0.48 ns of hold on their data, address
        and enable pins at the fast corner, and the flow's hold margin adds

@@ -707,6 +707,12 @@ the top-level file list ``dv/tb/tb.f`` lists all thirteen, so every top-level
 test runs with every checker in both adapters (for example
 ``tb_top.dut_a.u_rty.u_rty_checker.a_replay_port``).
 
+The retry and scheduler unit testbenches are built with ``URA_SRAM_MACROS``
+and the SRAM models of ``dv/sram``, so they run the RAM wrappers as they are
+synthesized, with every macro input copied on the falling clock edge. Every
+other testbench, the top level included, uses the wrappers' behavioural
+arrays.
+
 A failing assertion prints its hierarchical name and the time, and the
 simulation stops with an error, which the regression script counts as a
 failure. To see every failure of a run, add ``+verilator+error+limit+1000``
@@ -1162,7 +1168,8 @@ Test plan
        every lane, until over 1,000 flits are damaged. Prints the share of
        damaged flits corrected without a NAK or replay (target 99%) and checks
        the FEC and drop counters against the channel's own count
-     - passes, 100.00% and 99.91% of 1,106 and 1,107 damaged flits
+     - passes, 100.00% of 1,109 (seed 1) and of 1,105 (seed 2) damaged
+       flits
    * - ``fec_off_reads``
      - link-up with FEC off (58-byte payload, CRC at bytes 60 to 63) and a
        random ``CREDIT_INTERVAL`` of 4 to 31, reads both ways, then through
@@ -1275,8 +1282,9 @@ Test plan
        valid (target 8), four probes timed at a marker beat. Then an AR and a
        message offered 0 to 3 cycles apart at 1.024 and 0.512 Gb/s until four
        pairs have shared a flit, for the receive latency of a second slot
-     - passes, every kind 5 cycles to the PHY (6 at a marker beat) and 7
-       from it, the second slot 8
+     - passes, every kind 5 cycles to the PHY (6 at a marker beat), stream
+       8 from it behind the stream output's input slice and every other kind
+       7, the second slot 8
    * - ``csr_access``
      - every register against its reset value on both adapters, unmapped
        addresses answered with PSLVERR with the link DOWN and ACTIVE,
@@ -1661,19 +1669,19 @@ excluded point was hit, because the hit shows that the reason is wrong.
    * - ``rtl/itg/ura_gf_pkg.sv`` 155 to 177
      - ``ura_gf_mul`` and ``ura_gf_alpha_pow`` build the matrices of
        ``ura_itg_pkg`` at elaboration
-   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 151 to 487
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 151 to 497
      - the word builders and ``fmt_rom_word`` are called only by
        ``fmt_image_build``
-   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 528 to 605
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 538 to 615
      - ``fmt_entry`` and ``fmt_image_build`` build the ``FMT_IMAGE_``
        parameters at elaboration
-   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 633 to 710
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 643 to 720
      - ``fmt_bulk_max``, ``fmt_rom_faults`` and ``fmt_rom_bounds`` feed only
        the ``ROM_FAULTS`` and ``BOUNDS`` parameters of ``ura_fmt``
-   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 739 to 761
+   * - ``rtl/fmt/ura_fmt_rom_pkg.sv`` 749 to 772
      - ``fmt_entry_table`` and ``fmt_strm_one_word`` feed only the ``ENTRY``
        and ``STRM_ONE_WORD`` parameters of ``ura_fmt``
-   * - ``rtl/ports/ura_prt_regs.sv`` 151
+   * - ``rtl/ports/ura_prt_regs.sv`` 153
      - default arm of the register read case, which ``ctrl_hit`` limits to
        the 14 words the case names
    * - ``rtl/ports/ura_prt_strm_chunk.sv`` 193
@@ -1855,6 +1863,11 @@ at every payload offset in both FEC modes, so every bin is hit in
 
 The points never hit are three lines and a branch of ``fmt_image`` and
 ``fmt_count_max`` in ``rtl/fmt/ura_fmt_rom_pkg.sv`` and two ``else`` arms of
-``rtl/rty/ura_rty.sv`` (lines 463 and 539). They have not been looked into.
-The lanes change that holds a lock on fewer than 4 lanes came after this run
-and has not been measured for coverage.
+``rtl/rty/ura_rty.sv``, where the NAK and ACK timers stop at their largest
+value (lines 464 and 540 today). They have not been looked into.
+A later coverage step, in the CI run on ``d175c15`` that the README reports,
+gave 99.36% of lines and 99.58% of branches in total, lowest the formatter
+(96.39% of lines) and retry (96.00% of branches), with every cover point hit.
+Its per-unit figures are not kept here. No coverage figure here includes
+the RTL changes after that commit, the RAM wrappers' falling-edge copies among
+them.
