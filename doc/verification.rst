@@ -899,7 +899,8 @@ and of ``strm_ring_chunk16`` from over a minute to 5 seconds.
      - the built size, the real users' pointer rule
    * - ``prs_table``
      - ``ura_prt_regs`` as built: no table change outside DOWN, PSLVERR for
-       such a write, ``LEN_BASE`` at most 58
+       such a write, ``LEN_BASE`` at most 58, no valid entry of channel 7, a
+       marker interval never zero
      - the link state itself, the parser's copy of the table
    * - ``prs_m25``
      - ``ura_prs`` as built against its M25 copy: equal state and outputs in
@@ -1070,7 +1071,8 @@ in the register file (``ura_prt_regs``), because ``ura_prt_table`` has no
 link state. With every register file input free, the proof shows that a
 cycle whose ``LINK_STATUS.STATE`` is not DOWN leaves ``csr_prs_table``
 unchanged in the next cycle, that a table write in such a cycle gets
-PSLVERR, and that no entry ever holds a ``LEN_BASE`` over 58. It does not
+PSLVERR, that no entry ever holds a ``LEN_BASE`` over 58 and no valid entry
+holds ``CHAN`` 7, and that the marker interval is never zero. It does not
 cover the link state itself, nor the parser's local copy of the framing
 fields, which follows the table one cycle later.
 
