@@ -106,7 +106,9 @@ bits each) behind a wrapper, built from eight ``RM_IHPSG13_1P_64x64_c2_bm_bist``
 macros side by side in the macro build. All of its inputs (enable, write enable, address and write data) come from a
 request register in the unit, so no input port of the unit reaches a macro
 pin. An access therefore reaches the RAM one cycle after it is decided, and its
-read data comes one cycle after that.
+read data comes one cycle after that. In the macro build the wrapper copies
+every input on the falling clock edge for the macros' hold time, which leaves
+this timing as it is.
 
 A new DATA flit leaves for integrity in the cycle it is taken. Its
 copy, the header and the payload as the formatter gave it, is loaded into the

@@ -143,10 +143,12 @@ SRAM queues
 ~~~~~~~~~~~
 
 In an SRAM queue every macro input (write enable, address and data, read
-enable and address) is driven straight from a flop of the queue, so the
-macro's hold time never falls on a path from the parser or the port. A record
-bound for the RAM is loaded into a write register and reaches the macro in the
-next cycle. A read is loaded into a read register one cycle before the macro
+enable and address) comes from a flop of the queue, so the macro's hold time
+never falls on a path from the parser or the port. In the macro build the RAM
+wrapper copies each of these inputs on the falling clock edge, for the
+macros' hold time, and the macro still samples them at the next rising edge.
+A record bound for the RAM is loaded into a write register and reaches the
+macro in the next cycle. A read is loaded into a read register one cycle before the macro
 samples it, and its data appears on the macro output two cycles after it was
 requested.
 
