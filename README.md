@@ -67,7 +67,7 @@ top-level test has not run on the whole netlist (see Known issues).
   up, a restart in a recovery included. Writes that would stall the link (a
   valid parser entry of channel 7, a marker interval below 4) get PSLVERR.
 - The VC scheduler with weighted round robin, absolute credit accounting and
-  receive queues, the W, R and stream queues in SRAM macros.
+  receive queues, of which the W, R and stream queues are in SRAM macros.
 - The microcoded formatter, whose ROM image is a parameter (`IMAGE` of
   `ura_fmt`, `FMT_IMAGE` of `ura_top`, with `FORMAT` picking a shipped set).
   Three sets ship, each with its own top-level build: the default and the
@@ -86,8 +86,8 @@ top-level test has not run on the whole netlist (see Known issues).
   exchange, markers at fixed beat positions, lane reversal, spare repair,
   degrade to 8 and 4 lanes under traffic, recovery, and a link-down notice
   that no payload can imitate. A set of locked lanes is acted on only after
-  it has held for a marker interval, so payload forging training words cannot
-  end a recovery.
+  it has held for a marker interval plus 64 beats, so payload forging
+  training words cannot end a recovery.
 - Idle NULL flits that give way to the next flit, so a lone record meets its
   latency bound at every lane rate.
 - SRAM macro inputs launched from a falling-edge copy in the RAM wrappers, for
