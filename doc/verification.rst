@@ -161,7 +161,7 @@ checker numbers the new DATA flits since the last block of any flit type.
 Replayed flits are not numbered, and only those that carry a block restart the
 numbering.
 
-* A new DATA_CREDIT flit numbered 4 or more was opened after the last block
+* A new DATA_CREDIT flit numbered 5 or more was opened after the last block
   went out, so that block is the one it was due against. Its counts must differ
   from that block, and up to ``CREDIT_INTERVAL`` one of them must have grown by
   a quarter of its queue depth.
@@ -169,8 +169,8 @@ numbering.
   flit k-3 was sent. The freed counts inside the sender are not visible, so we
   take as their lower bound the records its ports have taken from its receive
   queues (AR, AW and W at the manager, R beats at the host), as the model
-  counted them when flit k-5 was on the lanes. A flit leaves the retry unit at
-  most two flits before it reaches the lanes, so those records were freed
+  counted them when the last beat of flit k-6 left the PHY. At most three
+  flits lie between the retry unit and the PHY, so those records were freed
   before flit k-3 was sent. If one count has passed its value in the last block
   by a quarter of the depth, or, for k over ``CREDIT_INTERVAL + 3``, at all,
   the test fails. B, stream and message counts are left out, because their
