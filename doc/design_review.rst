@@ -451,10 +451,11 @@ forges locked training words in stream payload, and row 44 from the second
        met timing, because the unit runs give every port a 30% budget.
      - medium
      - The stream output registers every record in a two-record slice with
-       a flop ready, which empties at link-down. A record that the ring
-       cannot take waits at the slice output. Lone stream records now reach
+       a flop ready, which empties at link-down. Lone stream records now reach
        ``m_axis_tvalid`` 8 cycles after the PHY, at the bound, and goodput is
-       unchanged.
+       unchanged. The record skid register behind the slice was later
+       removed, so a record that the ring cannot take waits at the slice
+       output.
      - ``make synth`` on ``e1a5eed`` found the path, and on ``51d9349``
        no path fails (worst +0.684 ns, elsewhere in the stream input).
        ``latency_all_kinds``,
