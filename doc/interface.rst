@@ -8,9 +8,12 @@ is seen at the ports, on the lanes and in the registers. It is written so that
 the block can be verified from it alone.
 
 Everything runs on one clock, the adapter clock (64 MHz, 15.625 ns), and every
-port is synchronous to its rising edge. Byte and bit numbering is little-endian
-throughout: byte ``i`` of a vector is bits ``[8i+7:8i]``, and bit ``b`` of a byte
-string is bit ``b mod 8`` of byte ``b div 8``.
+port is synchronous to its rising edge. Inside the block the RAM wrappers
+launch the SRAM macro inputs on the falling edge, so the duty cycle of the
+clock must stay close to the 50% that the timing constraints assume. Byte and
+bit numbering is little-endian throughout: byte ``i`` of a vector is bits
+``[8i+7:8i]``, and bit ``b`` of a byte string is bit ``b mod 8`` of byte
+``b div 8``.
 
 Ports
 -----
