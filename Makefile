@@ -58,7 +58,11 @@ elab:
 # tb_seq hold every test of the default, dense (FORMAT=1) and sequenced
 # (FORMAT=2) format sets; the gate's dense and sequenced builds hold only the
 # tests of regress_seq.list, and cov/tb is the default build with coverage.
-TB_DEPS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv dv/sva/*.sv dv/tb/*)
+TB_DEPS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.f rtl/*/*.sv dv/sva/*.sv dv/tb/* dv/sram/*.sv) $(MACRO_F)
+
+# The dense builds run the RAM wrappers on the SRAM macro models, with their
+# falling-edge input copies, and the other builds on the behavioural arrays.
+MACRO_BUILD := +define+URA_SRAM_MACROS -f $(MACRO_F)
 
 # $(1) build folder, $(2) C++ optimisation, $(3) further Verilator options
 define TB_BUILD
@@ -69,9 +73,9 @@ $(BUILD)/$(1)/Vtb_top: $(TB_DEPS) $(if $(findstring TESTS,$(3)),$(SEQ_LIST))
 endef
 
 $(eval $(call TB_BUILD,tb,$(TB_OPT_CFLAGS),))
-$(eval $(call TB_BUILD,tb_dense,$(TB_OPT_CFLAGS),-GFORMAT=1))
+$(eval $(call TB_BUILD,tb_dense,$(TB_OPT_CFLAGS),-GFORMAT=1 $(MACRO_BUILD)))
 $(eval $(call TB_BUILD,tb_seq,$(TB_OPT_CFLAGS),-GFORMAT=2))
-$(eval $(call TB_BUILD,tb_dense_gate,$(GATE_OPT_CFLAGS),-GFORMAT=1 -GTESTS='"$(FORMAT_TESTS)"'))
+$(eval $(call TB_BUILD,tb_dense_gate,$(GATE_OPT_CFLAGS),-GFORMAT=1 -GTESTS='"$(FORMAT_TESTS)"' $(MACRO_BUILD)))
 $(eval $(call TB_BUILD,tb_seq_gate,$(GATE_OPT_CFLAGS),-GFORMAT=2 -GTESTS='"$(FORMAT_TESTS)"'))
 $(eval $(call TB_BUILD,cov/tb,$(TB_OPT_CFLAGS),$(VL_COV)))
 

@@ -707,11 +707,13 @@ the top-level file list ``dv/tb/tb.f`` lists all thirteen, so every top-level
 test runs with every checker in both adapters (for example
 ``tb_top.dut_a.u_rty.u_rty_checker.a_replay_port``).
 
-The retry and scheduler unit testbenches are built with ``URA_SRAM_MACROS``
-and the SRAM models of ``dv/sram``, so they run the RAM wrappers as they are
-synthesized, with every macro input copied on the falling clock edge. Every
-other testbench, the top level included, uses the wrappers' behavioural
-arrays.
+The retry and scheduler unit testbenches and the two top-level builds of the
+dense format set (``tb_dense`` and the gate's ``tb_dense_gate``) are built
+with ``URA_SRAM_MACROS`` and the SRAM models of ``dv/sram``, so they run the
+RAM wrappers as they are synthesized, with every macro input copied on the
+falling clock edge. The default and sequenced builds, the coverage build and
+the other unit testbenches use the wrappers' behavioural arrays, so both forms
+of the wrappers run in every gate.
 
 A failing assertion prints its hierarchical name and the time, and the
 simulation stops with an error, which the regression script counts as a

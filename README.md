@@ -193,8 +193,8 @@ Features and checks not finished:
   without its record skid register, the lanes receiver without its settle
   counter, and the bound checkers of the register slice and the transaction
   tracker. The falling-edge copies exist only in the SRAM-macro build, which
-  `make lint` and the retry and scheduler unit testbenches use. The top-level
-  testbench runs the behavioural arrays.
+  `make lint`, the retry and scheduler unit testbenches and the dense
+  top-level builds use.
 - CI. No complete `.ci/run` has passed on the final tree: the last one
   stopped at the coverage step on an exclusion the register file change had
   moved, which is fixed and whose report passes on the same data, and formal
