@@ -42,6 +42,7 @@ def module_figures(work):
         "area": metric(finish, "finish__design__instance__area", finish_path),
         "util": metric(finish, "finish__design__instance__utilization", finish_path),
         "drc": metric(route, "detailedroute__route__drc_errors", route_path),
+        "antenna": metric(route, "detailedroute__antenna__violating__nets", route_path),
     }
 
     # Slack per corner and the unrouted count come from syn/pnr_corners.tcl
@@ -70,7 +71,8 @@ def module_figures(work):
             raise ReportError(f"{corners_path}: no {key.replace('_', ' at ')}")
 
     slacks = [figures[key] for key in wanted]
-    figures["met"] = min(slacks) >= 0 and figures["drc"] == 0 and figures["unrouted"] == 0
+    figures["met"] = (min(slacks) >= 0 and figures["drc"] == 0 and figures["antenna"] == 0
+                      and figures["unrouted"] == 0)
     return figures
 
 
@@ -79,19 +81,19 @@ def main():
         sys.exit("usage: pnr_report.py build/pnr/<module> ...")
 
     header = ("module", "cells", "macros", "area_um2", "util", "setup_slow", "hold_slow",
-              "setup_fast", "hold_fast", "drc", "unrouted", "result")
-    print(("{:<12}" + " {:>10}" * (len(header) - 1)).format(*header))
+              "setup_fast", "hold_fast", "drc", "antenna", "unrouted", "result")
+    print(("{:<16}" + " {:>10}" * (len(header) - 1)).format(*header))
     status = 0
     for work in sys.argv[1:]:
         try:
             f = module_figures(Path(work).resolve())
         except ReportError as error:
-            print(f"{Path(work).name:<12} missing or unparsable report: {error}")
+            print(f"{Path(work).name:<16} missing or unparsable report: {error}")
             status = 1
             continue
-        print(f"{f['module']:<12} {f['cells']:>10} {f['macros']:>10} {f['area']:>10.0f} "
+        print(f"{f['module']:<16} {f['cells']:>10} {f['macros']:>10} {f['area']:>10.0f} "
               f"{f['util']:>10.3f} {f['setup_slow']:>10.3f} {f['hold_slow']:>10.3f} "
-              f"{f['setup_fast']:>10.3f} {f['hold_fast']:>10.3f} {f['drc']:>10} "
+              f"{f['setup_fast']:>10.3f} {f['hold_fast']:>10.3f} {f['drc']:>10} {f['antenna']:>10} "
               f"{f['unrouted']:>10} {'met' if f['met'] else 'failed':>10}")
         if not f["met"] and status == 0:
             status = 2
