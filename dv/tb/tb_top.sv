@@ -1191,6 +1191,7 @@ module tb_top #(
   `include "tests_basic.svh"
   `include "tests_lanes.svh"
   `include "tests_traffic.svh"
+  `include "tests_stress.svh"
 
   // Test selection
   initial begin
@@ -1215,6 +1216,7 @@ module tb_top #(
     if (basic_has(test_name)) basic_setup(test_name);
     else if (lanes_has(test_name)) lanes_setup(test_name);
     else if (traffic_has(test_name)) traffic_setup(test_name);
+    else if (stress_has(test_name)) stress_setup(test_name);
     else tb_fail($sformatf("unknown test %s", test_name));
     if (!test_in_build(test_name)) tb_fail($sformatf("test %s is not in this build", test_name));
 

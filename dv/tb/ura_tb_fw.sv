@@ -23,6 +23,9 @@ module ura_tb_fw
 
   bit last_slverr;
 
+  // Byte strobes of the next bus write, all set but for apb_write_strobed
+  logic [3:0] call_strb = 4'hF;
+
   // The format set of the adapters, from the top-level build
   bit dense_build;
   bit seq_build;
@@ -50,6 +53,7 @@ module ura_tb_fw
     paddr <= addr;
     pwrite <= write;
     pwdata <= wdata;
+    pstrb <= call_strb;
     psel <= 1'b1;
     penable <= 1'b0;
     @(posedge clk);
@@ -116,6 +120,23 @@ module ura_tb_fw
     rdata = call_rdata;
     slverr = call_slverr;
     last_slverr = call_slverr;
+    call_busy = 1'b0;
+  endtask
+
+  // A write with its own byte strobes
+  task automatic apb_write_strobed(input logic [URA_APB_ADDR_BITS-1:0] addr,
+                                   input logic [URA_APB_DATA_BITS-1:0] data,
+                                   input logic [3:0] strobes, output bit slverr);
+    while (call_busy) @(posedge clk);
+    call_busy = 1'b1;
+    call_addr = addr;
+    call_write = 1'b1;
+    call_wdata = data;
+    call_strb = strobes;
+    fw_call(FW_ACCESS);
+    slverr = call_slverr;
+    last_slverr = call_slverr;
+    call_strb = 4'hF;
     call_busy = 1'b0;
   endtask
 

@@ -1,0 +1,866 @@
+// Flow control, register boundary and interaction tests, included in tb_top
+
+// Every ready at once ---------------------------------------------------------
+
+localparam int STALL_ROUNDS = 5;
+localparam int STALL_KNOBS = 14;
+
+// Readies the testbench drives: per side RREADY, BREADY, the far memory's
+// ARREADY, AWREADY and WREADY, the sink's TREADY and msg_out_ready
+function automatic void set_ready_stall(int knob, int percent);
+  case (knob)
+    0: host_a.r_stall_percent = percent;
+    1: host_a.b_stall_percent = percent;
+    2: memory_a.ar_stall_percent = percent;
+    3: memory_a.aw_stall_percent = percent;
+    4: memory_a.w_stall_percent = percent;
+    5: sink_a.stall_percent = percent;
+    6: messages_a.stall_percent = percent;
+    7: host_b.r_stall_percent = percent;
+    8: host_b.b_stall_percent = percent;
+    9: memory_b.ar_stall_percent = percent;
+    10: memory_b.aw_stall_percent = percent;
+    11: memory_b.w_stall_percent = percent;
+    12: sink_b.stall_percent = percent;
+    default: messages_b.stall_percent = percent;
+  endcase
+endfunction
+
+function automatic string ready_name(int knob);
+  string names[7] = '{"RREADY", "BREADY", "ARREADY", "AWREADY", "WREADY", "TREADY", "msg_out_ready"};
+  return $sformatf("%s %s", names[knob%7], side_name(knob / 7));
+endfunction
+
+// Records held in the receive queue of channel chan at the far side of dir,
+// as the wire shows them
+function automatic longint unsigned queue_fill(int dir, int chan);
+  return flit_check[dir].sent[chan] - flit_check[1-dir].freed[chan];
+endfunction
+
+// Every ready of both sides goes low at once while every port of both sides
+// keeps offering traffic, so every receive queue and credit runs out. The
+// readies then come back one at a time in random order, and the reference
+// model checks every transfer.
+task automatic test_all_ready_stall();
+  int order[STALL_KNOBS];
+  longint unsigned peak[SIDES][URA_NUM_CHAN];
+  string text;
+  for (int d = 0; d < SIDES; d++) for (int c = 0; c < URA_NUM_CHAN; c++) peak[d][c] = 0;
+  set_backpressure(10, 10, 10);
+  set_write_backpressure(10, 10, 10);
+  set_stream_backpressure(10, 10);
+  set_message_backpressure(10, 10);
+  soak_feeding = 1;
+  fork
+    soak_feed();
+  join_none
+
+  for (int round = 0; round < STALL_ROUNDS; round++) begin
+    int hold;
+    channel_ab.rate_divider = int'($urandom_range(1, 2));
+    channel_ba.rate_divider = int'($urandom_range(1, 2));
+    channel_ab.ready_percent = (round % 2 == 1) ? int'($urandom_range(40, 90)) : 100;
+    channel_ba.ready_percent = (round % 2 == 1) ? int'($urandom_range(40, 90)) : 100;
+    repeat ($urandom_range(1000, 3000)) @(posedge clk);
+
+    // All stalled
+    hold = int'($urandom_range(1500, 5000));
+    for (int k = 0; k < STALL_KNOBS; k++) set_ready_stall(k, 100);
+    repeat (hold) @(posedge clk);
+    text = "";
+    for (int d = 0; d < SIDES; d++) begin
+      for (int c = 0; c < URA_NUM_CHAN; c++) begin
+        if (queue_fill(d, c) > peak[d][c]) peak[d][c] = queue_fill(d, c);
+        text = {text, $sformatf(" %0d", queue_fill(d, c))};
+      end
+      if (d == 0) text = {text, " |"};
+    end
+    $display("cycle %0d: round %0d, every ready low for %0d cycles, queue fill A->B / B->A (AR AW W R B STRM MSG):%s",
+             cycle, round, hold, text);
+
+    // Back one at a time
+    foreach (order[k]) order[k] = k;
+    order.shuffle();
+    text = "";
+    foreach (order[k]) begin
+      repeat ($urandom_range(0, 400)) @(posedge clk);
+      set_ready_stall(order[k], int'($urandom_range(0, 30)));
+      text = {text, " ", ready_name(order[k]), ","};
+      for (int d = 0; d < SIDES; d++) begin
+        for (int c = 0; c < URA_NUM_CHAN; c++) begin
+          if (queue_fill(d, c) > peak[d][c]) peak[d][c] = queue_fill(d, c);
+        end
+      end
+    end
+    $display("round %0d readies back in the order%s", round, text);
+  end
+
+  soak_feeding = 0;
+  channel_ab.rate_divider = 1;
+  channel_ba.rate_divider = 1;
+  channel_ab.ready_percent = 100;
+  channel_ba.ready_percent = 100;
+  drain(DRAIN_TIMEOUT);
+  traffic_summary();
+
+  // Every request, stream and message queue must have been full at least once
+  text = "";
+  for (int d = 0; d < SIDES; d++) begin
+    for (int c = 0; c < URA_NUM_CHAN; c++) text = {text, $sformatf(" %0d/%0d", peak[d][c], chan_depth(c))};
+    if (d == 0) text = {text, " |"};
+  end
+  $display("peak receive queue fill A->B / B->A (AR AW W R B STRM MSG):%s", text);
+  foreach (peak[d]) begin
+    foreach (peak[d][c]) begin
+      if (c == int'(URA_CHAN_R) || c == int'(URA_CHAN_B)) continue;
+      if (peak[d][c] != longint'(chan_depth(c))) begin
+        tb_fail($sformatf("stimulus: the %s->%s queue of channel %0d never filled (peak %0d of %0d)",
+                          side_name(d), side_name(1 - d), c, peak[d][c], chan_depth(c)));
+      end
+    end
+  end
+endtask
+
+// Credit interval and VC weights at their bounds --------------------------------
+
+bit weight_writing = 0;
+bit weight_writer_busy = 0;
+longint unsigned weight_writes = 0;
+
+// VC_WEIGHT written at random on a random side while traffic runs, each
+// value read back
+task automatic weight_writer();
+  logic [15:0] corners[8] = '{16'h0000, 16'hFFFF, 16'h000F, 16'h00F0, 16'h0F00, 16'hF000,
+                              16'h1F1F, 16'hF1F1};
+  weight_writer_busy = 1;
+  while (weight_writing) begin
+    logic [31:0] value, back;
+    int side;
+    value = ($urandom_range(0, 3) == 0) ? 32'($urandom_range(0, 16'hFFFF)) :
+        32'(corners[$urandom_range(0, 7)]);
+    side = int'($urandom_range(0, 1));
+    fw_write(side, REG_VC_WEIGHT, value);
+    fw_read(side, REG_VC_WEIGHT, back);
+    if (back != value) begin
+      tb_fail($sformatf("side %s VC_WEIGHT reads %08x after a write of %08x", side_name(side),
+                        back, value));
+    end
+    weight_writes++;
+    repeat ($urandom_range(20, 500)) @(posedge clk);
+  end
+  weight_writer_busy = 0;
+endtask
+
+// One link-up per CREDIT_INTERVAL at its bounds (0, 1, 2 and 31) in a random
+// FEC mode, with every kind of traffic both ways and then R data one way
+// only. The flit checker holds every DATA flit to the credit block rule of
+// the interval in use. VC_WEIGHT takes its corner values during traffic.
+task automatic test_credit_weight_bounds();
+  int intervals[$] = '{0, 1, 2, 31};
+  intervals.shuffle();
+  foreach (intervals[i]) begin
+    ura_fec_e fec;
+    logic [31:0] back;
+    fec = ($urandom_range(0, 1) == 1) ? URA_FEC_SSC3 : URA_FEC_NONE;
+    link_down_both();
+    credit_interval_setting = intervals[i];
+    write_both(REG_CREDIT_INTERVAL, 32'(intervals[i]));
+    link_up_both(fec);
+    for (int side = 0; side < SIDES; side++) begin
+      fw_read(side, REG_CREDIT_INTERVAL, back);
+      if (back != 32'(intervals[i])) begin
+        tb_fail($sformatf("side %s CREDIT_INTERVAL reads %0d after a write of %0d", side_name(side),
+                          back, intervals[i]));
+      end
+    end
+    $display("cycle %0d: CREDIT_INTERVAL %0d, FEC %s", cycle, intervals[i],
+             (fec == URA_FEC_SSC3) ? "on" : "off");
+
+    set_backpressure(int'($urandom_range(0, 30)), int'($urandom_range(0, 30)),
+                     int'($urandom_range(0, 20)));
+    set_write_backpressure(int'($urandom_range(0, 30)), int'($urandom_range(0, 30)),
+                           int'($urandom_range(0, 20)));
+    set_stream_backpressure(int'($urandom_range(0, 30)), int'($urandom_range(0, 30)));
+    set_message_backpressure(int'($urandom_range(0, 30)), int'($urandom_range(0, 30)));
+    weight_writing = 1;
+    fork
+      weight_writer();
+    join_none
+    queue_all_traffic(0, 20);
+    queue_all_traffic(1, 20);
+    drain(DRAIN_TIMEOUT);
+
+    // Long reads from B: R data A->B and only AR records back
+    for (int k = 0; k < 24; k++) queue_read(1, make_read(int'(BURST_INCR), 63, 4, k % 8));
+    drain(DRAIN_TIMEOUT);
+    weight_writing = 0;
+    while (weight_writer_busy) @(posedge clk);
+    $display("CREDIT_INTERVAL %0d: longest runs of new DATA flits without a block A->B %0d B->A %0d, DATA_CREDIT flits checked A->B %0d B->A %0d",
+             intervals[i], flit_check[0].plain_data_worst, flit_check[1].plain_data_worst,
+             flit_check[0].credit_blocks_checked, flit_check[1].credit_blocks_checked);
+  end
+  write_both(REG_VC_WEIGHT, 32'h1111);
+  $display("VC_WEIGHT written %0d times during traffic", weight_writes);
+  traffic_summary();
+endtask
+
+// Retry timers at their bounds ------------------------------------------------
+
+localparam int TIMER_SETTINGS = 7;
+
+// ACK_TIMEOUT and NAK_TIMEOUT pairs; 0 turns a timer off
+localparam int TIMER_ACK[TIMER_SETTINGS] = '{1, 0, 2, 0, 3, 1, 65535};
+localparam int TIMER_NAK[TIMER_SETTINGS] = '{0, 1, 0, 2, 1, 1, 65535};
+
+// Reads, writes and messages both ways with random bit errors and aimed
+// losses of DATA flits and NAKs, at each pair of retry timer values. A lost
+// NAK is recovered by whichever timer runs. With the longest values no NAK is
+// aimed at, so each loss costs one NAK round trip. Every transfer must be
+// delivered exactly once and in order, and a timer set to 0 never fires.
+task automatic test_retry_timer_bounds();
+  int bytes[$], nak_bytes[$];
+  longint unsigned start_counts[SIDES][COUNTERS], step_counts[SIDES][COUNTERS];
+  int first;
+  errors_expected = 1;
+  uncorrectable_symbols(bytes);
+  uncorrectable_crc(nak_bytes);
+  set_backpressure(10, 10, 5);
+  set_write_backpressure(10, 10, 5);
+  set_message_backpressure(10, 10);
+  first = int'($urandom_range(0, TIMER_SETTINGS - 2));
+  for (int step = 0; step < TIMER_SETTINGS; step++) begin
+    int s;
+    longint unsigned start;
+    // A random rotation of the short settings, the longest last
+    s = (step == TIMER_SETTINGS - 1) ? step : (first + step) % (TIMER_SETTINGS - 1);
+    write_both(REG_ACK_TIMEOUT, 32'(TIMER_ACK[s]));
+    write_both(REG_NAK_TIMEOUT, 32'(TIMER_NAK[s]));
+    for (int side = 0; side < SIDES; side++) begin
+      for (int i = 0; i < COUNTERS; i++) read_counter(side, i, start_counts[side][i]);
+    end
+    channel_ab.start_random_errors(2e-5);
+    channel_ba.start_random_errors(2e-5);
+    aim_channel(0, 0, AIM_DATA, -1, int'($urandom_range(0, 12)), 13, 1000, bytes);
+    aim_channel(1, 0, AIM_DATA, -1, int'($urandom_range(0, 16)), 17, 1000, bytes);
+    if (TIMER_ACK[s] < 1000) begin
+      aim_channel(0, 1, AIM_NAK, -1, 0, 2, 1000, nak_bytes);
+      aim_channel(1, 1, AIM_NAK, -1, 0, 2, 1000, nak_bytes);
+    end
+    queue_random_reads(0, 60, 15, 16);
+    queue_random_reads(1, 60, 15, 16);
+    queue_random_writes(0, 30, 15, 16, STROBES_MIXED, 4);
+    queue_random_writes(1, 30, 15, 16, STROBES_MIXED, 4);
+    queue_messages(0, 60);
+    queue_messages(1, 60);
+
+    // Errors stop once the hosts have issued everything, and a few clean
+    // reads follow, so a DATA flit lost last is followed by one that shows
+    // the gap even with the ACK timer off
+    start = cycle;
+    while (!(host_a.commands.size() == 0 && host_b.commands.size() == 0 &&
+             host_a.write_commands.size() == 0 && host_b.write_commands.size() == 0 &&
+             messages_a.messages.size() == 0 && messages_b.messages.size() == 0)) begin
+      if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+        tb_fail($sformatf("ACK_TIMEOUT %0d NAK_TIMEOUT %0d: hosts still hold commands after %0d cycles%s",
+                          TIMER_ACK[s], TIMER_NAK[s], cycle - start, link_summary()));
+      end
+      @(posedge clk);
+    end
+    channel_ab.stop_random_errors();
+    channel_ba.stop_random_errors();
+    aims_off();
+    repeat (500) @(posedge clk);
+    queue_random_reads(0, 4, 3, 4);
+    queue_random_reads(1, 4, 3, 4);
+    drain(DRAIN_TIMEOUT);
+
+    for (int side = 0; side < SIDES; side++) begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        read_counter(side, i, step_counts[side][i]);
+        step_counts[side][i] -= start_counts[side][i];
+      end
+      $display("ACK_TIMEOUT %0d NAK_TIMEOUT %0d, side %s: NAK_SENT %0d NAK_RCVD %0d REPLAYS %0d ACK_TIMEOUTS %0d SEQ_GAPS %0d DUP_DROPS %0d CRC_ERR %0d FEC_UNCORR %0d, %0d cycles",
+               TIMER_ACK[s], TIMER_NAK[s], side_name(side), step_counts[side][CNT_NAK_SENT],
+               step_counts[side][CNT_NAK_RCVD], step_counts[side][CNT_REPLAYS], step_counts[side][CNT_ACK_TIMEOUTS],
+               step_counts[side][11], step_counts[side][12], step_counts[side][CNT_CRC_ERR],
+               step_counts[side][CNT_FEC_UNCORR], cycle - start);
+      if (TIMER_ACK[s] == 0 && step_counts[side][CNT_ACK_TIMEOUTS] != 0) begin
+        tb_fail($sformatf("side %s counted %0d ACK timeouts with ACK_TIMEOUT 0", side_name(side),
+                          step_counts[side][CNT_ACK_TIMEOUTS]));
+      end
+      if (step_counts[side][CNT_NAK_SENT] == 0) begin
+        tb_fail($sformatf("stimulus: side %s sent no NAK with ACK_TIMEOUT %0d NAK_TIMEOUT %0d",
+                          side_name(side), TIMER_ACK[s], TIMER_NAK[s]));
+      end
+    end
+  end
+  write_both(REG_ACK_TIMEOUT, 32'd4096);
+  write_both(REG_NAK_TIMEOUT, 32'd1024);
+  traffic_summary();
+endtask
+
+// Link-down request during a recovery -------------------------------------------
+
+localparam int DOWN_RECOVERY_ROUNDS = 6;
+localparam int DOWN_RECOVERY_TRAIN_TIMEOUT = 20_000;
+
+// Every kind of traffic both ways, a recovery started by a link-up request or
+// a lane failure, and a link-down request on a random side while one side or
+// both are in RECOVERY, DESKEW or CONFIG. A side left training alone reaches
+// DOWN by the training timeout. Both sides must reach DOWN with LINK_DOWN set,
+// every outstanding transfer must complete, and the link must come up again
+// and carry traffic.
+task automatic test_down_in_recovery();
+  int hits;
+  errors_expected = 1;
+  hits = 0;
+  write_both(REG_TRAIN_TIMEOUT, 32'(DOWN_RECOVERY_TRAIN_TIMEOUT));
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  for (int round = 0; round < DOWN_RECOVERY_ROUNDS; round++) begin
+    int starter, requester, target;
+    bit lane_event, seen;
+    ura_link_state_e states[SIDES];
+    logic [URA_APB_DATA_BITS-1:0] irq_status;
+    longint unsigned start;
+    set_backpressure(10, 30, 20);
+    set_write_backpressure(10, 30, 20);
+    set_stream_backpressure(5, 30);
+    set_message_backpressure(10, 60);
+    set_rate(1 << $urandom_range(0, 2));
+    queue_all_traffic(0, 30);
+    queue_all_traffic(1, 30);
+    repeat ($urandom_range(500, 2000)) @(posedge clk);
+
+    starter = int'($urandom_range(0, 1));
+    lane_event = 1'($urandom_range(0, 1));
+    if (lane_event) fail_random_lanes(starter, 1);
+    else if (starter == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+    else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+
+    // Follow both states until the round's target: the first poll with a
+    // side out of ACTIVE, both sides out of ACTIVE, or a side in DESKEW or
+    // CONFIG. A recovery that ends first leaves the request to meet ACTIVE.
+    target = int'($urandom_range(0, 2));
+    seen = 0;
+    start = cycle;
+    forever begin
+      fork
+        firmware_a.link_state(states[0]);
+        firmware_b.link_state(states[1]);
+      join
+      if (states[0] == URA_LINK_DOWN || states[1] == URA_LINK_DOWN) begin
+        tb_fail($sformatf("round %0d: states %0d and %0d during a recovery, no DOWN asked for",
+                          round, states[0], states[1]));
+      end
+      if (states[0] != URA_LINK_ACTIVE || states[1] != URA_LINK_ACTIVE) seen = 1;
+      else if (seen) break;
+      if (target == 0 && seen) break;
+      if (target == 1 && states[0] != URA_LINK_ACTIVE && states[1] != URA_LINK_ACTIVE) break;
+      if (target == 2 && (states[0] inside {URA_LINK_DESKEW, URA_LINK_CONFIG} ||
+                          states[1] inside {URA_LINK_DESKEW, URA_LINK_CONFIG})) break;
+      if (cycle - start > 100_000) begin
+        tb_fail($sformatf("round %0d: no side left ACTIVE within 100,000 cycles", round));
+      end
+    end
+    requester = int'($urandom_range(0, 1));
+    $display("cycle %0d: round %0d, %s on side %s, link-down asked on side %s in states A %0d B %0d",
+             cycle, round, lane_event ? "lane failure" : "link-up request", side_name(starter),
+             side_name(requester), states[0], states[1]);
+    if (states[0] != URA_LINK_ACTIVE || states[1] != URA_LINK_ACTIVE) hits++;
+
+    down_from_side(requester);
+
+    // Both sides had reached ACTIVE, so both ran the DOWN actions of a link that was up
+    for (int side = 0; side < SIDES; side++) begin
+      fw_read(side, REG_IRQ_STATUS, irq_status);
+      $display("side %s IRQ_STATUS %02x after the link-down", side_name(side), irq_status);
+      if (irq_status[0]) tb_fail($sformatf("side %s raised IRQ_STATUS.PROTOCOL_ERROR", side_name(side)));
+      if (!irq_status[1]) begin
+        tb_fail($sformatf("round %0d: side %s reads DOWN with IRQ_STATUS.LINK_DOWN clear",
+                          round, side_name(side)));
+      end
+    end
+
+    // Back up with every lane healed
+    model.okay_deadline[0] = '1;
+    model.okay_deadline[1] = '1;
+    model.flush_wire();
+    model.flush_manager();
+    set_link_down_knobs(0, 0);
+    set_link_down_knobs(1, 0);
+    model.traffic_link_back();
+    heal_all();
+    set_rate(1);
+    lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+    queue_all_traffic(0, 8);
+    queue_all_traffic(1, 8);
+    drain(DRAIN_TIMEOUT);
+  end
+  traffic_summary();
+  if (hits < DOWN_RECOVERY_ROUNDS / 2) begin
+    tb_fail($sformatf("stimulus: only %0d of %0d link-down requests met a recovery", hits,
+                      DOWN_RECOVERY_ROUNDS));
+  end
+endtask
+
+// Marker interval at its bounds ------------------------------------------------
+
+// Traffic of every kind both ways at a random lane rate, then a lane failure
+// under it
+task automatic marker_round(string label);
+  set_backpressure(10, 10, 5);
+  set_write_backpressure(10, 10, 5);
+  set_stream_backpressure(10, 10);
+  set_message_backpressure(10, 10);
+  set_rate(1 << $urandom_range(0, 3));
+  queue_all_traffic(0, 15);
+  queue_all_traffic(1, 15);
+  repeat ($urandom_range(500, 3000)) @(posedge clk);
+  fail_random_lanes(int'($urandom_range(0, 1)), 1);
+  wait_recovered(label, 1);
+  drain(DRAIN_TIMEOUT);
+  set_rate(1);
+  traffic_summary();
+endtask
+
+// MARKER_INTERVAL 4, the smallest accepted, at 16 and at 4 lanes (a marker
+// beat after every flit at 4 lanes), and 1023, which reads back as 1020, the
+// largest
+task automatic test_marker_interval_bounds();
+  logic [URA_APB_DATA_BITS-1:0] value;
+  errors_expected = 1;
+  set_marker_interval(4);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  marker_round("MARKER_INTERVAL 4 at 16 lanes");
+  lanes_take_down();
+
+  set_marker_interval(4);
+  lanes_bring_up(4, 2'b11, URA_FEC_SSC3);
+  marker_round("MARKER_INTERVAL 4 at 4 lanes");
+  lanes_take_down();
+
+  write_both(REG_MARKER_INTERVAL, 32'd1023);
+  for (int side = 0; side < SIDES; side++) begin
+    fw_read(side, REG_MARKER_INTERVAL, value);
+    if (value != 32'd1020) begin
+      tb_fail($sformatf("side %s MARKER_INTERVAL reads %0d after a write of 1023", side_name(side),
+                        value));
+    end
+  end
+  set_marker_interval(1020);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  marker_round("MARKER_INTERVAL 1020 at 16 lanes");
+endtask
+
+// Width cap and spare mask changed under traffic ---------------------------------
+
+// LINK_CTRL with a new WIDTH_CAP and SPARE_MASK and no UP, so the side keeps
+// its state and uses the fields at its next CONFIG
+task automatic store_link_fields(int side, int lanes, logic [1:0] spares);
+  logic [1:0] width_cap;
+  width_cap = (lanes == 16) ? URA_WIDTH_16 : (lanes == 8) ? URA_WIDTH_8 : URA_WIDTH_4;
+  fw_write(side, REG_LINK_CTRL, {23'd0, 1'(lane_fec), 2'b00, spares, width_cap, 2'b00});
+endtask
+
+// One side stores the new fields, the other asks for a recovery with them
+// through ura_link_up, and both directions must come back at the width the
+// fields give
+task automatic change_width(int requester, int lanes, logic [1:0] spares);
+  string label;
+  label = $sformatf("ura_link_up(%0d, %b) on side %s under traffic", lanes, spares,
+                    side_name(requester));
+  queue_all_traffic(0, 6);
+  queue_all_traffic(1, 6);
+  repeat ($urandom_range(200, 1500)) @(posedge clk);
+  store_link_fields(1 - requester, lanes, spares);
+  lane_cap = lanes;
+  lane_spares = spares;
+  update_maps();
+  if (requester == 0) firmware_a.ura_link_up(lanes, spares, lane_fec);
+  else firmware_b.ura_link_up(lanes, spares, lane_fec);
+  wait_recovered(label, 1);
+  repeat ($urandom_range(500, 2000)) @(posedge clk);
+endtask
+
+// Every kind of traffic both ways at a random lane rate while firmware
+// narrows the link to 8 and 4 lanes and widens it again, then drops the
+// spares with a lane repaired onto one, so that direction degrades to 8
+// lanes, and enables them again
+task automatic test_width_cap_change();
+  errors_expected = 1;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  set_backpressure(10, 10, 5);
+  set_write_backpressure(10, 10, 5);
+  set_stream_backpressure(10, 10);
+  set_message_backpressure(10, 10);
+  set_rate(1 << $urandom_range(0, 2));
+  change_width(0, 8, 2'b11);
+  change_width(1, 4, 2'b11);
+  change_width(int'($urandom_range(0, 1)), 16, 2'b11);
+  change_width(int'($urandom_range(0, 1)), 8, 2'b10);
+  change_width(int'($urandom_range(0, 1)), 16, 2'b11);
+
+  // A lane repaired onto a spare, then the spares taken away and given back
+  queue_all_traffic(0, 6);
+  queue_all_traffic(1, 6);
+  repeat ($urandom_range(200, 1500)) @(posedge clk);
+  fail_random_lanes(int'($urandom_range(0, 1)), 1);
+  wait_recovered("lane failure repaired onto a spare", 1);
+  change_width(int'($urandom_range(0, 1)), 16, 2'b00);
+  change_width(int'($urandom_range(0, 1)), 16, 2'b01);
+  change_width(int'($urandom_range(0, 1)), 16, 2'b11);
+  drain(DRAIN_TIMEOUT);
+  set_rate(1);
+  traffic_summary();
+endtask
+
+// APB byte strobes ----------------------------------------------------------------
+
+localparam int STROBE_WRITES = 24;
+
+task automatic strobed_write(int side, logic [11:0] addr, logic [31:0] data, logic [3:0] strobes,
+                             bit error_expected, string what);
+  bit slverr;
+  if (side == 0) firmware_a.apb_write_strobed(addr, data, strobes, slverr);
+  else firmware_b.apb_write_strobed(addr, data, strobes, slverr);
+  if (slverr != error_expected) begin
+    tb_fail($sformatf("side %s: %s, write of %08x to %03x with strobes %b gave PSLVERR %0d, expected %0d",
+                      side_name(side), what, data, addr, strobes, slverr, error_expected));
+  end
+endtask
+
+function automatic logic [31:0] strobe_bits(logic [3:0] strobes);
+  logic [31:0] bits;
+  for (int b = 0; b < 4; b++) bits[8*b+:8] = {8{strobes[b]}};
+  return bits;
+endfunction
+
+// Random writes with random strobes to one read-write register, each read
+// back as the old bytes where the strobe was clear and the new ones where it
+// was set. Values a refusal rule would meet, whether it looked at the written
+// data or at the merged value, are not written.
+task automatic strobe_register(int side, logic [11:0] addr, logic [31:0] mask);
+  logic [31:0] data, held, merged, expected;
+  logic [3:0] strobes;
+  csr_read(side, addr, held);
+  for (int k = 0; k < STROBE_WRITES; k++) begin
+    strobes = (k == 0) ? 4'h0 : 4'($urandom);
+    data = $urandom;
+    if (addr == REG_LINK_CTRL) begin
+      data[1:0] = 2'b00;
+      if (k == 1) begin
+        data[3:2] = 2'b11;
+        strobes[0] = 1'b1;
+      end
+    end
+    merged = (held & ~strobe_bits(strobes)) | (data & strobe_bits(strobes));
+    if (addr == REG_MARKER_INTERVAL) begin
+      if (data[9:2] == 0) data[9:2] = 8'($urandom_range(1, 255));
+      merged = (held & ~strobe_bits(strobes)) | (data & strobe_bits(strobes));
+      if (merged[9:2] == 0) continue;
+    end
+    expected = merged & mask;
+    if (addr == REG_LINK_CTRL && strobes[0] && data[3:2] == 2'b11) expected[3:2] = 2'b10;
+    strobed_write(side, addr, data, strobes, 1'b0, "read-write register");
+    csr_expect(side, addr, '1, expected, $sformatf("register after a write of %08x with strobes %b",
+                                                   data, strobes));
+    held = expected;
+  end
+endtask
+
+// Parser table words with random strobes while the link is DOWN, none of
+// them meeting a refusal rule in the written data or in the merged value
+task automatic strobe_table(int side);
+  logic [31:0] data, held, merged;
+  logic [3:0] strobes;
+  for (int k = 0; k < 2 * STROBE_WRITES; k++) begin
+    int entry, word;
+    bit legal;
+    entry = int'($urandom_range(0, CSR_PRS_ENTRIES - 1));
+    word = int'($urandom_range(0, 1)) == 0 ? 0 : int'($urandom_range(1, CSR_PRS_WORDS - 1));
+    csr_read(side, csr_prs_addr(entry, word), held);
+    strobes = 4'($urandom);
+    data = $urandom;
+    merged = (held & ~strobe_bits(strobes)) | (data & strobe_bits(strobes));
+    legal = 1;
+    if (word == 0) begin
+      if (int'(data[13:8]) > CSR_LEN_BASE_MAX || int'(merged[13:8]) > CSR_LEN_BASE_MAX) legal = 0;
+      if ((data[0] && data[3:1] == 3'd7) || (merged[0] && merged[3:1] == 3'd7)) legal = 0;
+    end
+    if (!legal) continue;
+    strobed_write(side, csr_prs_addr(entry, word), data, strobes, 1'b0, "parser table word");
+    csr_expect(side, csr_prs_addr(entry, word), '1,
+               merged & ((word == 0) ? CSR_PRS_CTRL_MASK : CSR_PRS_FIELD_MASK),
+               $sformatf("parser table word after a write of %08x with strobes %b", data, strobes));
+  end
+  for (int e = 0; e < CSR_PRS_ENTRIES; e++) begin
+    for (int w = 0; w < CSR_PRS_WORDS; w++) csr_write(side, csr_prs_addr(e, w), 32'h0, 1'b0, "parser table word");
+  end
+endtask
+
+// Byte strobes on every kind of register. Read-write fields keep their
+// unstrobed bytes, a counter clears whatever the strobes, IRQ_STATUS clears
+// only in strobed bytes, and UP and DOWN act only when byte 0 is strobed,
+// while a link-up with strobes 0x1 keeps FEC from byte 1.
+task automatic test_csr_byte_strobes();
+  logic [11:0] addr;
+  logic [31:0] mask, reset_value, value, previous;
+  longint unsigned start;
+  ura_link_state_e state;
+
+  // Link DOWN: read-write registers and the parser table
+  for (int side = 0; side < SIDES; side++) begin
+    for (int r = 0; r < CSR_RW_REGS; r++) begin
+      csr_rw_reg(r, addr, mask, reset_value);
+      strobe_register(side, addr, mask);
+      csr_write(side, addr, reset_value, 1'b0, "read-write register");
+    end
+    strobe_table(side);
+  end
+
+  // UP in data with byte 0 not strobed is no link-up
+  for (int side = 0; side < SIDES; side++) begin
+    strobed_write(side, REG_LINK_CTRL, 32'h0000_0131, 4'hE, 1'b0, "LINK_CTRL with UP outside the strobes");
+  end
+  repeat (2000) @(posedge clk);
+  for (int side = 0; side < SIDES; side++) begin
+    csr_read(side, REG_LINK_STATUS, value);
+    if (value[2:0] != 3'(URA_LINK_DOWN)) begin
+      tb_fail($sformatf("side %s left DOWN (state %0d) on a LINK_CTRL write whose UP byte was not strobed",
+                        side_name(side), value[2:0]));
+    end
+  end
+
+  // Link-up with strobes 0x1 and FEC clear in byte 1: FEC on stays from the register
+  fork
+    begin
+      firmware_a.program_default_table(URA_FEC_SSC3);
+      strobed_write(0, REG_LINK_CTRL, {23'd0, 1'b0, 2'b00, 2'b11, 2'(URA_WIDTH_16), 2'b01}, 4'h1, 1'b0,
+                    "LINK_CTRL link-up in byte 0");
+    end
+    begin
+      firmware_b.program_default_table(URA_FEC_SSC3);
+      strobed_write(1, REG_LINK_CTRL, {23'd0, 1'b0, 2'b00, 2'b11, 2'(URA_WIDTH_16), 2'b01}, 4'h1, 1'b0,
+                    "LINK_CTRL link-up in byte 0");
+    end
+  join
+  wait_active(URA_FEC_SSC3);
+  for (int side = 0; side < SIDES; side++) begin
+    csr_read(side, REG_LINK_STATUS, value);
+    if (!value[8]) begin
+      tb_fail($sformatf("side %s latched FEC off after a link-up with strobes 0x1 and FEC set in LINK_CTRL",
+                        side_name(side)));
+    end
+    csr_read(side, REG_LINK_CTRL, value);
+    if (value != 32'h0000_0130) begin
+      tb_fail($sformatf("side %s LINK_CTRL reads %08x after the link-up, expected 00000130",
+                        side_name(side), value));
+    end
+  end
+  queue_random_reads(0, 60, 15, 16);
+  queue_random_reads(1, 60, 15, 16);
+  queue_messages(0, 40);
+  queue_messages(1, 40);
+  drain(DRAIN_TIMEOUT);
+
+  // DOWN in data with byte 0 not strobed is no link-down
+  for (int side = 0; side < SIDES; side++) begin
+    strobed_write(side, REG_LINK_CTRL, 32'h0000_0132, 4'hE, 1'b0, "LINK_CTRL with DOWN outside the strobes");
+  end
+  queue_random_reads(0, 30, 15, 16);
+  queue_random_reads(1, 30, 15, 16);
+  drain(DRAIN_TIMEOUT);
+  for (int side = 0; side < SIDES; side++) begin
+    csr_read(side, REG_LINK_STATUS, value);
+    if (value[2:0] != 3'(URA_LINK_ACTIVE)) begin
+      tb_fail($sformatf("side %s left ACTIVE (state %0d) on a LINK_CTRL write whose DOWN byte was not strobed",
+                        side_name(side), value[2:0]));
+    end
+  end
+
+  // Counters clear whatever the strobes
+  for (int side = 0; side < SIDES; side++) begin
+    for (int i = 0; i < 2; i++) begin
+      logic [3:0] strobes;
+      strobes = (i == 0) ? 4'h0 : 4'($urandom_range(1, 14));
+      csr_read(side, 12'(int'(REG_COUNTERS) + 4 * i), previous);
+      strobed_write(side, 12'(int'(REG_COUNTERS) + 4 * i), $urandom, strobes, 1'b0, counter_name(i));
+      csr_read(side, 12'(int'(REG_COUNTERS) + 4 * i), value);
+      $display("side %s %s: %0d before a write with strobes %b, %0d after", side_name(side),
+               counter_name(i), previous, strobes, value);
+      if (previous < 100) tb_fail($sformatf("stimulus: side %s %s only %0d", side_name(side), counter_name(i), previous));
+      if (value >= 20) begin
+        tb_fail($sformatf("side %s %s reads %0d after a write with strobes %b, not cleared",
+                          side_name(side), counter_name(i), value, strobes));
+      end
+    end
+  end
+
+  // IRQ_STATUS: LINK_UP is set, and only a write that strobes byte 0 clears it
+  for (int side = 0; side < SIDES; side++) begin
+    csr_read(side, REG_IRQ_STATUS, previous);
+    if (!previous[2]) tb_fail($sformatf("side %s IRQ_STATUS.LINK_UP clear after link-up", side_name(side)));
+    strobed_write(side, REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'hE, 1'b0, "IRQ_STATUS without byte 0");
+    csr_expect(side, REG_IRQ_STATUS, '1, previous, "IRQ_STATUS after a write that strobes no status byte");
+    strobed_write(side, REG_IRQ_STATUS, 32'h0000_001F, 4'h1, 1'b0, "IRQ_STATUS in byte 0");
+    csr_expect(side, REG_IRQ_STATUS, '1, 32'h0, "IRQ_STATUS after a write-one-to-clear in byte 0");
+  end
+endtask
+
+// Stream chunk behind another slot ---------------------------------------------
+
+localparam int STREAM_SECOND_PAIRS = 8;
+localparam int STREAM_SECOND_PROBES = 96;
+
+// A message or an AR, then 0 to 3 cycles later a 16-byte packet, whose
+// full-control chunk follows it in the same flit, as in latency_all_kinds.
+// The receive latency of the chunk, from the last lane word of its flit on
+// the PHY to m_axis_tvalid, is reported with no target, because the latency
+// target covers a lone transfer only.
+task automatic test_latency_stream_second_slot();
+  int pairs, worst, best;
+  string kinds;
+  pairs = 0;
+  worst = 0;
+  best = 1000;
+  for (int probe = 0; probe < STREAM_SECOND_PROBES && pairs < STREAM_SECOND_PAIRS; probe++) begin
+    int side, gap, divider, spacing, lead_chan, dummy_tx, rx_lead, rx_stream;
+    bit lead_message;
+    side = probe % 2;
+    lead_message = 1'((probe / 2) % 2);
+    lead_chan = lead_message ? int'(URA_CHAN_MSG) : int'(URA_CHAN_AR);
+    gap = (probe / 4) % 4;
+    divider = ((probe / 16) % 2 == 0) ? 2 : 4;
+    spacing = 1 + (probe / 32) % 3;
+    set_rate(divider);
+    repeat ($urandom_range(100, 300)) @(posedge clk);
+    arm_slot(side, lead_chan);
+    arm_slot(side, int'(URA_CHAN_STRM));
+    if (side == 0) begin
+      host_a.ar_probe.arm();
+      memory_b.ar_probe.arm();
+      messages_a.probe_cycle = 0;
+      messages_a.probe_armed = 1;
+      messages_b.out_probe_cycle = 0;
+      messages_b.out_probe_armed = 1;
+      source_a.probe_cycle = 0;
+      source_a.probe_armed = 1;
+      source_a.sparse = 0;
+      sink_b.probe_cycle = 0;
+      sink_b.probe_armed = 1;
+    end else begin
+      host_b.ar_probe.arm();
+      memory_a.ar_probe.arm();
+      messages_b.probe_cycle = 0;
+      messages_b.probe_armed = 1;
+      messages_a.out_probe_cycle = 0;
+      messages_a.out_probe_armed = 1;
+      source_b.probe_cycle = 0;
+      source_b.probe_armed = 1;
+      source_b.sparse = 0;
+      sink_a.probe_cycle = 0;
+      sink_a.probe_armed = 1;
+    end
+
+    // Two AW records just ahead hold the flit register and the hold
+    // register, so the pair collects in the formatter's front flit
+    @(negedge clk);
+    if (side == 0) host_a.w_gap_percent = 100;
+    else host_b.w_gap_percent = 100;
+    queue_write(side, make_write(int'(BURST_INCR), 0, 4, -1, STROBES_FULL));
+    repeat (spacing) @(negedge clk);
+    queue_write(side, make_write(int'(BURST_INCR), 0, 4, -1, STROBES_FULL));
+    @(negedge clk);
+    if (lead_message) queue_messages(side, 1);
+    else queue_read(side, make_read(int'(BURST_INCR), 0, 4, -1));
+    repeat (gap) @(negedge clk);
+    if (side == 0) source_a.queue_packet(16);
+    else source_b.queue_packet(16);
+    repeat (20) @(negedge clk);
+    if (side == 0) host_a.w_gap_percent = 0;
+    else host_b.w_gap_percent = 0;
+    drain(DRAIN_TIMEOUT);
+
+    dummy_tx = 0;
+    rx_lead = 0;
+    rx_stream = 0;
+    if (side == 0) begin
+      if (lead_message) begin
+        latency_probe($sformatf("message (rate divider %0d)", divider), 0, lead_chan,
+                      messages_a.probe_cycle, messages_b.out_probe_cycle, 0, dummy_tx, rx_lead);
+      end else begin
+        latency_probe($sformatf("AR (rate divider %0d)", divider), 0, lead_chan,
+                      host_a.ar_probe.at, memory_b.ar_probe.at, 0, dummy_tx, rx_lead);
+      end
+      latency_probe($sformatf("stream (rate divider %0d)", divider), 0, int'(URA_CHAN_STRM),
+                    source_a.probe_cycle, sink_b.probe_cycle, 0, dummy_tx, rx_stream);
+      host_a.ar_probe.disarm();
+      memory_b.ar_probe.disarm();
+      messages_a.probe_armed = 0;
+      messages_b.out_probe_armed = 0;
+      source_a.probe_armed = 0;
+      sink_b.probe_armed = 0;
+    end else begin
+      if (lead_message) begin
+        latency_probe($sformatf("message (rate divider %0d)", divider), 1, lead_chan,
+                      messages_b.probe_cycle, messages_a.out_probe_cycle, 0, dummy_tx, rx_lead);
+      end else begin
+        latency_probe($sformatf("AR (rate divider %0d)", divider), 1, lead_chan,
+                      host_b.ar_probe.at, memory_a.ar_probe.at, 0, dummy_tx, rx_lead);
+      end
+      latency_probe($sformatf("stream (rate divider %0d)", divider), 1, int'(URA_CHAN_STRM),
+                    source_b.probe_cycle, sink_a.probe_cycle, 0, dummy_tx, rx_stream);
+      host_b.ar_probe.disarm();
+      memory_a.ar_probe.disarm();
+      messages_b.probe_armed = 0;
+      messages_a.out_probe_armed = 0;
+      source_b.probe_armed = 0;
+      sink_a.probe_armed = 0;
+    end
+    if (model.slot_beat[side][URA_CHAN_STRM] == model.slot_beat[side][lead_chan] &&
+        model.slot_offset[side][URA_CHAN_STRM] > model.slot_offset[side][lead_chan]) begin
+      pairs++;
+      $display("stream pair %0d: chunk at payload byte %0d behind a %s at byte %0d, PHY to m_axis_tvalid %0d cycles (the %s %0d)",
+               pairs, model.slot_offset[side][URA_CHAN_STRM], lead_message ? "message" : "AR",
+               model.slot_offset[side][lead_chan], rx_stream, lead_message ? "message" : "AR",
+               rx_lead);
+      if (rx_stream > worst) worst = rx_stream;
+      if (rx_stream < best) best = rx_stream;
+    end
+  end
+  set_rate(1);
+  source_a.sparse = 1;
+  source_b.sparse = 1;
+  $display("METRIC latency_rx_stream_second_slot %0d cycles worst, %0d best, over %0d chunks behind another slot (reported only)",
+           worst, best, pairs);
+  if (pairs == 0) begin
+    tb_fail($sformatf("stimulus: no stream chunk shared a flit behind another slot in %0d probes",
+                      STREAM_SECOND_PROBES));
+  end
+endtask
+
+// Test selection for this group
+function automatic bit stress_has(string name);
+  return name inside {"all_ready_stall", "credit_weight_bounds", "retry_timer_bounds",
+                      "down_in_recovery", "marker_interval_bounds",
+                      "width_cap_change", "csr_byte_strobes", "latency_stream_second_slot"};
+endfunction
+
+function automatic void stress_setup(string name);
+  watchdog_limit = 6_000_000;
+  if (name == "csr_byte_strobes") custom_link_up = 1;
+  if (name inside {"down_in_recovery", "marker_interval_bounds", "width_cap_change"}) begin
+    custom_link_up = 1;
+    monitor_ab.exits_allowed = 1;
+    monitor_ba.exits_allowed = 1;
+  end
+endfunction
+
+`URA_TEST(all_ready_stall)
+`URA_TEST(credit_weight_bounds)
+`URA_TEST(retry_timer_bounds)
+`URA_TEST(down_in_recovery)
+`URA_TEST_THEN(marker_interval_bounds, check_recoveries)
+`URA_TEST_THEN(width_cap_change, check_recoveries)
+`URA_TEST(csr_byte_strobes)
+`URA_TEST(latency_stream_second_slot)
