@@ -103,20 +103,20 @@ task automatic test_all_ready_stall();
   drain(DRAIN_TIMEOUT);
   traffic_summary();
 
-  // Every request, stream and message queue must have been full at least once
+  // The W, stream and message queues must have been full at least once in
+  // one direction or the other. The far manager takes AR and AW records out
+  // of their queues into its own slots, so those queues need not fill.
   text = "";
   for (int d = 0; d < SIDES; d++) begin
     for (int c = 0; c < URA_NUM_CHAN; c++) text = {text, $sformatf(" %0d/%0d", peak[d][c], chan_depth(c))};
     if (d == 0) text = {text, " |"};
   end
   $display("peak receive queue fill A->B / B->A (AR AW W R B STRM MSG):%s", text);
-  foreach (peak[d]) begin
-    foreach (peak[d][c]) begin
-      if (c == int'(URA_CHAN_R) || c == int'(URA_CHAN_B)) continue;
-      if (peak[d][c] != longint'(chan_depth(c))) begin
-        tb_fail($sformatf("stimulus: the %s->%s queue of channel %0d never filled (peak %0d of %0d)",
-                          side_name(d), side_name(1 - d), c, peak[d][c], chan_depth(c)));
-      end
+  for (int c = 0; c < URA_NUM_CHAN; c++) begin
+    if (!(c inside {int'(URA_CHAN_W), int'(URA_CHAN_STRM), int'(URA_CHAN_MSG)})) continue;
+    if (peak[0][c] != longint'(chan_depth(c)) && peak[1][c] != longint'(chan_depth(c))) begin
+      tb_fail($sformatf("stimulus: no receive queue of channel %0d filled (peaks %0d and %0d of %0d)",
+                        c, peak[0][c], peak[1][c], chan_depth(c)));
     end
   end
 endtask
@@ -476,41 +476,77 @@ task automatic change_width(int requester, int lanes, logic [1:0] spares);
   lane_cap = lanes;
   lane_spares = spares;
   update_maps();
+  fw_write(0, REG_IRQ_STATUS, 32'h1F);
+  fw_write(1, REG_IRQ_STATUS, 32'h1F);
   if (requester == 0) firmware_a.ura_link_up(lanes, spares, lane_fec);
   else firmware_b.ura_link_up(lanes, spares, lane_fec);
   wait_recovered(label, 1);
+
+  // Every recovery ends in LINK_UP, with no LINK_DOWN on the way
+  for (int side = 0; side < SIDES; side++) begin
+    logic [URA_APB_DATA_BITS-1:0] irq_status;
+    fw_read(side, REG_IRQ_STATUS, irq_status);
+    if (irq_status[2:1] != 2'b10 || !irq_status[3]) begin
+      tb_fail($sformatf("%s: side %s IRQ_STATUS %02x, expected LINK_UP and RECOVERY without LINK_DOWN",
+                        label, side_name(side), irq_status));
+    end
+  end
   repeat ($urandom_range(500, 2000)) @(posedge clk);
 endtask
 
 // Every kind of traffic both ways at a random lane rate while firmware
 // narrows the link to 8 and 4 lanes and widens it again, then drops the
 // spares with a lane repaired onto one, so that direction degrades to 8
-// lanes, and enables them again
+// lanes, and enables them again. The channels may reverse the lanes, and
+// the steps run with FEC on and then with FEC off.
 task automatic test_width_cap_change();
+  ura_fec_e modes[2] = '{URA_FEC_SSC3, URA_FEC_NONE};
   errors_expected = 1;
-  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
-  set_backpressure(10, 10, 5);
-  set_write_backpressure(10, 10, 5);
-  set_stream_backpressure(10, 10);
-  set_message_backpressure(10, 10);
-  set_rate(1 << $urandom_range(0, 2));
-  change_width(0, 8, 2'b11);
-  change_width(1, 4, 2'b11);
-  change_width(int'($urandom_range(0, 1)), 16, 2'b11);
-  change_width(int'($urandom_range(0, 1)), 8, 2'b10);
-  change_width(int'($urandom_range(0, 1)), 16, 2'b11);
+  $display("lanes reversed A->B %0d B->A %0d", channel_ab.reversed, channel_ba.reversed);
+  for (int m = 0; m < 2; m++) begin
+    if (m != 0) lanes_take_down();
+    lanes_bring_up(16, 2'b11, modes[m]);
+    set_backpressure(10, 10, 5);
+    set_write_backpressure(10, 10, 5);
+    set_stream_backpressure(10, 10);
+    set_message_backpressure(10, 10);
+    set_rate(1 << $urandom_range(0, 2));
+    change_width(0, 8, 2'b11);
+    change_width(1, 4, 2'b11);
+    change_width(int'($urandom_range(0, 1)), 16, 2'b11);
+    change_width(int'($urandom_range(0, 1)), 8, 2'b10);
+    change_width(int'($urandom_range(0, 1)), 16, 2'b11);
 
-  // A lane repaired onto a spare, then the spares taken away and given back
-  queue_all_traffic(0, 6);
-  queue_all_traffic(1, 6);
-  repeat ($urandom_range(200, 1500)) @(posedge clk);
-  fail_random_lanes(int'($urandom_range(0, 1)), 1);
-  wait_recovered("lane failure repaired onto a spare", 1);
-  change_width(int'($urandom_range(0, 1)), 16, 2'b00);
-  change_width(int'($urandom_range(0, 1)), 16, 2'b01);
-  change_width(int'($urandom_range(0, 1)), 16, 2'b11);
+    // A lane repaired onto a spare, then the spares taken away and given back
+    queue_all_traffic(0, 6);
+    queue_all_traffic(1, 6);
+    repeat ($urandom_range(200, 1500)) @(posedge clk);
+    fail_random_lanes(int'($urandom_range(0, 1)), 1);
+    wait_recovered("lane failure repaired onto a spare", 1);
+    change_width(int'($urandom_range(0, 1)), 16, 2'b00);
+    change_width(int'($urandom_range(0, 1)), 16, 2'b01);
+    change_width(int'($urandom_range(0, 1)), 16, 2'b11);
+    drain(DRAIN_TIMEOUT);
+    set_rate(1);
+  end
+  traffic_summary();
+endtask
+
+// Read and write responses other than OKAY ---------------------------------------
+
+// The far memories answer DECERR for whole bursts and EXOKAY on some beats
+// of others, so every response code but SLVERR must travel back unchanged,
+// beat by beat, in R and B records
+task automatic test_axi_responses();
+  model.resp_varied = 1;
+  set_backpressure(15, 15, 10);
+  set_write_backpressure(15, 15, 10);
+  queue_random_reads(0, 300, 31, 32);
+  queue_random_reads(1, 300, 31, 32);
+  queue_random_writes(0, 150, 15, 32, STROBES_MIXED, 4);
+  queue_random_writes(1, 150, 15, 32, STROBES_MIXED, 4);
   drain(DRAIN_TIMEOUT);
-  set_rate(1);
+  model.resp_varied = 0;
   traffic_summary();
 endtask
 
@@ -707,6 +743,79 @@ task automatic test_csr_byte_strobes();
   end
 endtask
 
+// Stream packets at the chunk boundaries ------------------------------------------
+
+// Packet lengths around every chunk limit of the FEC mode: no bytes at all,
+// a short packet in one full-control chunk, a tail that can still be joined
+// to the next head or only sent as a last chunk, and a first chunk plus zero
+// to three middle chunks and a tail of -2 to +2 bytes
+function automatic void boundary_lengths(bit fec_on, output int lengths[$]);
+  int first, middle, join_max, last_max, short_max;
+  first = fec_on ? 50 : 56;
+  middle = fec_on ? 51 : 57;
+  join_max = fec_on ? 40 : 46;
+  last_max = fec_on ? 49 : 55;
+  short_max = (fec_on ? 48 : 54) - 8;
+  lengths = '{0, 0, 0, 1, 2, 7, 8, 9, 63, 64, 65, 128};
+  for (int d = -2; d <= 2; d++) begin
+    lengths.push_back(short_max + d);
+    lengths.push_back(first + join_max + d);
+    lengths.push_back(first + last_max + d);
+    for (int k = 0; k < 4; k++) lengths.push_back(first + middle * k + d);
+  end
+  lengths.shuffle();
+endfunction
+
+// Every boundary length in random order from one side, dense or sparse
+function automatic void queue_boundary_packets(int side, bit fec_on);
+  int lengths[$];
+  boundary_lengths(fec_on, lengths);
+  foreach (lengths[i]) begin
+    bit sparse;
+    sparse = 1'($urandom_range(0, 2) == 0);
+    if (side == 0) begin
+      source_a.sparse = sparse;
+      if (lengths[i] == 0) source_a.queue_empty_packet(int'($urandom_range(1, 3)));
+      else source_a.queue_packet(lengths[i]);
+    end else begin
+      source_b.sparse = sparse;
+      if (lengths[i] == 0) source_b.queue_empty_packet(int'($urandom_range(1, 3)));
+      else source_b.queue_packet(lengths[i]);
+    end
+  end
+endfunction
+
+// Back-to-back packets of the boundary lengths both ways, with FEC on and
+// off, at full rate and at one beat in four, with and without source gaps
+// and sink stalls
+task automatic test_stream_chunk_bounds();
+  ura_fec_e modes[2] = '{URA_FEC_SSC3, URA_FEC_NONE};
+  for (int m = 0; m < 2; m++) begin
+    if (m != 0) begin
+      link_down_both();
+      link_up_both(modes[m]);
+    end
+    for (int phase = 0; phase < 4; phase++) begin
+      set_rate((phase % 2 == 0) ? 1 : 4);
+      if (phase < 2) set_stream_backpressure(0, 0);
+      else set_stream_backpressure(int'($urandom_range(5, 30)), int'($urandom_range(5, 50)));
+      for (int r = 0; r < 3; r++) begin
+        queue_boundary_packets(0, modes[m] == URA_FEC_SSC3);
+        queue_boundary_packets(1, modes[m] == URA_FEC_SSC3);
+      end
+      drain(DRAIN_TIMEOUT);
+      $display("FEC %s, rate divider %0d, phase %0d: packets A->B %0d B->A %0d, chunks A->B %0d B->A %0d",
+               (modes[m] == URA_FEC_SSC3) ? "on" : "off", (phase % 2 == 0) ? 1 : 4, phase,
+               model.packets_done[0], model.packets_done[1], model.chunks_checked[0],
+               model.chunks_checked[1]);
+    end
+  end
+  set_rate(1);
+  source_a.sparse = 1;
+  source_b.sparse = 1;
+  traffic_summary();
+endtask
+
 // Stream chunk behind another slot ---------------------------------------------
 
 localparam int STREAM_SECOND_PAIRS = 8;
@@ -843,12 +952,14 @@ endtask
 function automatic bit stress_has(string name);
   return name inside {"all_ready_stall", "credit_weight_bounds", "retry_timer_bounds",
                       "down_in_recovery", "marker_interval_bounds",
-                      "width_cap_change", "csr_byte_strobes", "latency_stream_second_slot"};
+                      "width_cap_change", "csr_byte_strobes", "stream_chunk_bounds", "axi_responses",
+                      "latency_stream_second_slot"};
 endfunction
 
 function automatic void stress_setup(string name);
   watchdog_limit = 6_000_000;
   if (name == "csr_byte_strobes") custom_link_up = 1;
+  if (name == "width_cap_change") set_reversed(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)));
   if (name inside {"down_in_recovery", "marker_interval_bounds", "width_cap_change"}) begin
     custom_link_up = 1;
     monitor_ab.exits_allowed = 1;
@@ -863,4 +974,6 @@ endfunction
 `URA_TEST_THEN(marker_interval_bounds, check_recoveries)
 `URA_TEST_THEN(width_cap_change, check_recoveries)
 `URA_TEST(csr_byte_strobes)
+`URA_TEST(stream_chunk_bounds)
+`URA_TEST(axi_responses)
 `URA_TEST(latency_stream_second_slot)

@@ -177,7 +177,7 @@ module ura_tb_axi_mem
                         burst.rec.attr.burst, burst.beat);
     rid   <= burst.rec.attr.id;
     rdata <= memory_word(SIDE, addr);
-    rresp <= RESP_OKAY;
+    rresp <= model.memory_read_resp(addr);
     rlast <= (burst.beat == int'(burst.rec.attr.len));
   endtask
 

@@ -49,6 +49,7 @@ class ura_tb_model;
   longint unsigned slverr_reads[SIDES];
   longint unsigned ar_checked[SIDES];
   longint unsigned okay_deadline[SIDES];
+  bit resp_varied = 0;
   bit link_lost[SIDES];
 
   // Writes: bursts at the host until their B, and what the far memory should see
@@ -195,16 +196,19 @@ class ura_tb_model;
                 burst.beats_done,
                 resp
                 ));
-      end else if (resp != RESP_OKAY) begin
+      end else if (resp != memory_read_resp(beat_address(burst.addr, burst.len, burst.size,
+                                                         burst.burst, burst.beats_done))) begin
         tb_fail($sformatf(
-                "host %s: id %0d addr %h beat %0d resp %0d, expected OKAY",
+                "host %s: id %0d addr %h beat %0d resp %0d, expected %0d",
                 side_name(
                     side
                 ),
                 id,
                 burst.addr,
                 burst.beats_done,
-                resp
+                resp,
+                memory_read_resp(beat_address(burst.addr, burst.len, burst.size, burst.burst,
+                                              burst.beats_done))
                 ));
       end else begin
         addr = beat_address(burst.addr, burst.len, burst.size, burst.burst, burst.beats_done);
@@ -396,7 +400,19 @@ class ura_tb_model;
   // Far memory answers DECERR for a fixed set of pages, so a response
   // travelling back is told apart from the SLVERR of a link that is DOWN
   function logic [1:0] memory_write_resp(logic [63:0] addr);
+    if (resp_varied && addr[47:46] == 2'b01) return RESP_EXOKAY;
     return (addr[47:46] == 2'b11) ? 2'b11 : RESP_OKAY;
+  endfunction
+
+  // With resp_varied set, reads of those pages get DECERR on every beat, and
+  // reads of pages with bits 47:46 at 01 get EXOKAY on the beats whose
+  // address has bit 4 set, as do writes there. Otherwise every read beat is
+  // OKAY.
+  function logic [1:0] memory_read_resp(logic [63:0] addr);
+    if (!resp_varied) return RESP_OKAY;
+    if (addr[47:46] == 2'b11) return 2'b11;
+    if (addr[47:46] == 2'b01 && addr[4]) return RESP_EXOKAY;
+    return RESP_OKAY;
   endfunction
 
   // Host side: AW accepted at s_axi of side

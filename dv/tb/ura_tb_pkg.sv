@@ -42,6 +42,7 @@ package ura_tb_pkg;
   localparam int unsigned AXI_BUS_BYTES = URA_AXI_DATA_BITS / 8;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] BURST_FIXED = 2'd0;
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam logic [1:0] BURST_WRAP = 2'd2;

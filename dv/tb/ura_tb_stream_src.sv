@@ -101,6 +101,21 @@ module ura_tb_stream_src
     make_packet(length, beats);
   endfunction
 
+  // A packet with no kept bytes, in one or more beats
+  function automatic void queue_empty_packet(int count);
+    beat_t beat;
+    beat.first = 1;
+    beat.user = {$urandom, $urandom};
+    for (int i = 0; i < count; i++) begin
+      for (int w = 0; w < URA_STRM_DATA_BITS / 32; w++) beat.data[32*w+:32] = $urandom;
+      beat.keep = '0;
+      beat.last = (i == count - 1);
+      beats.push_back(beat);
+      beat.first = 0;
+      beat.user = {$urandom, $urandom};
+    end
+  endfunction
+
   // A packet of given bytes in full beats, for tests that shape the payload
   function automatic void queue_data_packet(logic [7:0] data[$]);
     beat_t beat;
