@@ -1384,6 +1384,103 @@ Test plan
        in the forged words, and
        ``+FORGE_TRACE`` prints each change of the word kind on both
        transmitters
+   * - ``all_ready_stall``
+     - every kind of traffic both ways, five rounds in which all fourteen
+       readies the testbench drives (RREADY, BREADY, the far memory's
+       ARREADY, AWREADY and WREADY, TREADY and ``msg_out_ready`` on both
+       sides) go low together for 1,500 to 5,000 cycles and come back one at
+       a time in random order, with the PHY ready thinned in every other
+       round. The W, stream and message receive queues must each have been
+       full in one direction at least once
+     - @ALL_READY_STALL@
+   * - ``credit_weight_bounds``
+     - a link-up for each ``CREDIT_INTERVAL`` of 0, 1, 2 and 31 in random
+       order and a random FEC mode, every kind of traffic both ways and then
+       R data one way, with the flit checker holding every DATA flit to the
+       credit block rule of that interval. ``VC_WEIGHT`` is written with its
+       corner values (0x0000, 0xFFFF, one VC at 15) and random ones on a
+       random side during traffic, and every write is read back
+     - @CREDIT_WEIGHT_BOUNDS@
+   * - ``retry_timer_bounds``
+     - ``ACK_TIMEOUT`` and ``NAK_TIMEOUT`` at (1, 0), (0, 1), (2, 0), (0, 2),
+       (3, 1) and (1, 1) in a random rotation and then at 65,535 both.
+       Reads, writes and messages both ways with random bit errors at 2e-5,
+       every 13th and 17th DATA flit lost and, but for the last setting,
+       every second NAK lost. Each short setting meets a recovery asked for
+       by a random side in mid-traffic. Every transfer must be delivered,
+       each side must send NAKs, and a timer set to 0 must count no timeout
+     - @RETRY_TIMER_BOUNDS@
+   * - ``down_in_recovery``
+     - every kind of traffic both ways at 2.048, 1.024 or 0.512 Gb/s, a
+       recovery started by a link-up request or a lane failure, and
+       ``ura_link_down`` on a random side at the first poll with a side out
+       of ACTIVE, with both out, or with one in DESKEW or CONFIG, six rounds
+       with ``TRAIN_TIMEOUT`` 20,000. Both sides must reach DOWN with
+       ``IRQ_STATUS.LINK_DOWN`` set, every outstanding transfer must complete
+       as in ``down_all_ports``, and the link must come up again and carry
+       traffic. At least half of the requests must meet a side out of ACTIVE
+     - @DOWN_IN_RECOVERY@
+   * - ``marker_interval_bounds``
+     - ``MARKER_INTERVAL`` 4 at 16 and at 4 lanes (a marker beat after every
+       flit), and a write of 1023, which must read back as 1020, at 16 lanes.
+       Each with every kind of traffic both ways at a random lane rate and a
+       lane failure repaired onto a spare under it
+     - @MARKER_INTERVAL_BOUNDS@
+   * - ``width_cap_change``
+     - both channels reversed or not at random, every kind of traffic both
+       ways at a random lane rate, FEC on and then off. One side writes a
+       new ``WIDTH_CAP`` and ``SPARE_MASK`` into ``LINK_CTRL`` without
+       ``UP`` and the other calls ``ura_link_up`` with them: 8, 4 and 16
+       lanes, then a lane repaired onto a spare, the spares taken away (that
+       direction goes to 8 lanes) and given back. Each recovery must end with
+       the widths and ``LANE_GOOD`` of the new fields, and ``IRQ_STATUS``
+       with ``LINK_UP`` and ``RECOVERY`` and without ``LINK_DOWN``
+     - @WIDTH_CAP_CHANGE@
+   * - ``csr_byte_strobes``
+     - APB writes with random ``apb_pstrb``: every read-write register and
+       parser table word must keep its unstrobed bytes (a ``WIDTH_CAP`` of 3
+       reads back 2), avoiding values that a refusal rule would meet in the
+       written data or in the merged value. ``UP`` and ``DOWN`` outside the
+       strobes do nothing, a link-up with strobes 0x1 keeps FEC on from
+       byte 1, a counter write clears with any strobes (0 included), and
+       ``IRQ_STATUS`` clears only in a strobed byte
+     - @CSR_BYTE_STROBES@
+   * - ``stream_chunk_bounds``
+     - back-to-back packets both ways at every chunk limit of the FEC mode:
+       packets with no kept bytes (one to three beats), a short packet in
+       one full-control chunk, a tail that can or cannot be joined, and a
+       first chunk with zero to three middle chunks and a tail, each -2 to
+       +2 bytes around the limit, dense or sparse. FEC on and off, at 2.048
+       and 0.512 Gb/s, with and without source gaps and sink stalls
+     - @STREAM_CHUNK_BOUNDS@
+   * - ``axi_responses``
+     - reads and writes both ways with the far memories answering DECERR
+       for pages with address bits 47:46 at 11 and EXOKAY on beats with
+       address bit 4 set in pages at 01 (writes there get EXOKAY). Every R
+       beat and B must carry the memory's response, and both codes must come
+       back in R and in B
+     - @AXI_RESPONSES@
+   * - ``traffic_while_training``
+     - side A trains alone for 3,000 cycles with side B DOWN while its host,
+       stream source and message source offer 20 reads, 10 writes, 6 packets
+       and 24 messages. The link is not DOWN, so the drop counters must stay
+       at zero and, once side B comes up, every transfer must arrive
+     - @TRAFFIC_WHILE_TRAINING@
+   * - ``train_timeout_bounds``
+     - side A comes up alone with ``TRAIN_TIMEOUT`` 0 (still in TRAIN after
+       30,000 cycles), 1 and 2,000 (DOWN no earlier than the timeout and
+       within two marker periods after it). A timed-out bring-up sets
+       ``IRQ_STATUS.TRAIN_TIMEOUT`` and leaves ``LINK_DOWN`` clear. Then both
+       sides come up and carry traffic
+     - @TRAIN_TIMEOUT_BOUNDS@
+   * - ``latency_stream_second_slot``
+     - idle link, FEC on, 16 lanes, a beat every second or fourth cycle. A
+       message or an AR and 0 to 3 cycles later a 16-byte packet, behind two
+       AW records that hold the lanes unit, until eight full-control chunks
+       have shared a flit behind the other slot. Reports the cycles from the
+       last lane word of that flit on the PHY to ``m_axis_tvalid``, with no
+       target, since the latency target covers a lone transfer only
+     - @LATENCY_STREAM_SECOND_SLOT@
 
 The status column gives the result of the last run of each test. The gate
 (``make test``) runs every top-level test once, on its first listed seed, and

@@ -215,8 +215,9 @@ localparam int TIMER_NAK[TIMER_SETTINGS] = '{0, 1, 0, 2, 1, 1, 65535};
 // Reads, writes and messages both ways with random bit errors and aimed
 // losses of DATA flits and NAKs, at each pair of retry timer values. A lost
 // NAK is recovered by whichever timer runs. With the longest values no NAK is
-// aimed at, so each loss costs one NAK round trip. Every transfer must be
-// delivered exactly once and in order, and a timer set to 0 never fires.
+// aimed at, so each loss costs one NAK round trip. Each short setting also
+// meets a recovery in mid-traffic. Every transfer must be delivered exactly
+// once and in order, and a timer set to 0 never fires.
 task automatic test_retry_timer_bounds();
   int bytes[$], nak_bytes[$];
   longint unsigned start_counts[SIDES][COUNTERS], step_counts[SIDES][COUNTERS];
@@ -224,6 +225,7 @@ task automatic test_retry_timer_bounds();
   errors_expected = 1;
   uncorrectable_symbols(bytes);
   uncorrectable_crc(nak_bytes);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
   set_backpressure(10, 10, 5);
   set_write_backpressure(10, 10, 5);
   set_message_backpressure(10, 10);
@@ -252,6 +254,23 @@ task automatic test_retry_timer_bounds();
     queue_random_writes(1, 30, 15, 16, STROBES_MIXED, 4);
     queue_messages(0, 60);
     queue_messages(1, 60);
+
+    // A recovery in mid-traffic, asked for by a random side, with the short
+    // timers running on both sides of it. Random errors pause meanwhile,
+    // because one in the first marker beat after CONFIG takes the link down.
+    if (TIMER_ACK[s] < 1000) begin
+      int side;
+      side = int'($urandom_range(0, 1));
+      repeat ($urandom_range(300, 1500)) @(posedge clk);
+      channel_ab.stop_random_errors();
+      channel_ba.stop_random_errors();
+      if (side == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      wait_recovered($sformatf("recovery asked for by side %s with ACK_TIMEOUT %0d NAK_TIMEOUT %0d",
+                               side_name(side), TIMER_ACK[s], TIMER_NAK[s]), 0);
+      channel_ab.start_random_errors(2e-5);
+      channel_ba.start_random_errors(2e-5);
+    end
 
     // Errors stop once the hosts have issued everything, and a few clean
     // reads follow, so a DATA flit lost last is followed by one that shows
@@ -548,6 +567,13 @@ task automatic test_axi_responses();
   drain(DRAIN_TIMEOUT);
   model.resp_varied = 0;
   traffic_summary();
+  $display("R beats OKAY %0d EXOKAY %0d SLVERR %0d DECERR %0d, B OKAY %0d EXOKAY %0d SLVERR %0d DECERR %0d",
+           model.r_resp_seen[0], model.r_resp_seen[1], model.r_resp_seen[2], model.r_resp_seen[3],
+           model.b_resp_seen[0], model.b_resp_seen[1], model.b_resp_seen[2], model.b_resp_seen[3]);
+  if (model.r_resp_seen[1] == 0 || model.r_resp_seen[3] == 0 || model.b_resp_seen[1] == 0 ||
+      model.b_resp_seen[3] == 0) begin
+    tb_fail("stimulus: not every response code but SLVERR came back in R and B");
+  end
 endtask
 
 // APB byte strobes ----------------------------------------------------------------
@@ -816,6 +842,264 @@ task automatic test_stream_chunk_bounds();
   traffic_summary();
 endtask
 
+// Every port of one side while it trains alone -------------------------------------
+
+localparam int TRAIN_ALONE_CYCLES = 3000;
+localparam int TRAIN_ALONE_MESSAGES = 24;
+localparam int TRAIN_ALONE_PACKETS = 6;
+
+// Side A trains alone with side B DOWN while its host, stream source and
+// message source offer traffic. The link is not DOWN, so nothing A accepts
+// may be dropped: the drop counters count only what is taken while DOWN or
+// lost at a link-down. Side B then comes up, with the flit checkers running
+// from the first marker, and every transfer must arrive.
+task automatic test_traffic_while_training();
+  ura_link_state_e state;
+  longint unsigned start, drops[CSR_DROP_COUNTERS];
+  logic [URA_APB_DATA_BITS-1:0] value;
+  lane_cap = URA_NUM_LANES;
+  lane_spares = 2'b11;
+  lane_fec = URA_FEC_SSC3;
+  recoveries_expected = 0;
+  update_maps();
+  clear_irq_status();
+  fork
+    firmware_a.program_default_table(URA_FEC_SSC3);
+    firmware_b.program_default_table(URA_FEC_SSC3);
+  join
+  for (int d = 0; d < SIDES; d++) begin
+    flit_check[d].restart();
+    flit_check[d].fec_mode = URA_FEC_SSC3;
+    flit_check[d].credit_interval = credit_interval_setting;
+  end
+  channel_ab.fec_on = 1;
+  channel_ba.fec_on = 1;
+  monitor_ab.start();
+  monitor_ba.start();
+  for (int i = 0; i < CSR_DROP_COUNTERS; i++) fw_write(0, csr_drop_addr(i), 32'h0);
+
+  firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+  firmware_a.wait_state(URA_LINK_TRAIN, BRINGUP_TIMEOUT);
+  set_stream_backpressure(20, 0);
+  set_message_backpressure(20, 0);
+  queue_random_reads(0, 20, 15, 32);
+  queue_random_writes(0, 10, 15, 32, STROBES_MIXED, 4);
+  queue_messages(0, TRAIN_ALONE_MESSAGES);
+  queue_packets(0, TRAIN_ALONE_PACKETS, 1, 400);
+  start = cycle;
+  repeat (TRAIN_ALONE_CYCLES) @(posedge clk);
+  firmware_a.link_state(state);
+  $display("side A in state %0d after %0d cycles of training: messages taken %0d of %0d, stream beats taken %0d, %0d reads and %0d writes held",
+           state, cycle - start, messages_a.sent, TRAIN_ALONE_MESSAGES, source_a.beats_sent,
+           model.host_outstanding(0), model.host_writes_outstanding(0));
+  if (state != URA_LINK_TRAIN) tb_fail($sformatf("side A left TRAIN alone, state %0d", state));
+  for (int i = 0; i < CSR_DROP_COUNTERS; i++) begin
+    fw_read(0, csr_drop_addr(i), value);
+    drops[i] = longint'(value);
+  end
+  $display("side A drop counters while training: STRM_IN_DROPS %0d STRM_OUT_DROPS %0d STRM_TRUNC %0d MSG_DROPS %0d",
+           drops[0], drops[1], drops[2], drops[3]);
+  if (messages_a.sent == 0 && source_a.beats_sent == 0) begin
+    $display("side A took no message and no stream beat while it trained");
+  end
+
+  firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+  wait_active_no_down("link-up of side B after side A trained alone", BRINGUP_TIMEOUT);
+  check_lanes_status("link-up of side B after side A trained alone");
+  start = cycle;
+  while (!(monitor_ab.locked() && monitor_ba.locked())) begin
+    if (cycle - start > 20 * DEFAULT_MARKER_INTERVAL) tb_fail("no marker beat after ACTIVE");
+    @(posedge clk);
+  end
+  drain(DRAIN_TIMEOUT);
+  for (int i = 0; i < CSR_DROP_COUNTERS; i++) begin
+    fw_read(0, csr_drop_addr(i), value);
+    if (value != 0) begin
+      tb_fail($sformatf("side A %s is %0d after training alone and coming up, no DOWN met",
+                        csr_drop_name(i), value));
+    end
+  end
+  traffic_summary();
+  if (model.msgs_done[0] != TRAIN_ALONE_MESSAGES || model.packets_done[0] != TRAIN_ALONE_PACKETS ||
+      model.reads_done[0] != 20 || model.writes_done[0] != 10) begin
+    tb_fail($sformatf("side A offered 20 reads, 10 writes, %0d messages and %0d packets while training, and %0d, %0d, %0d and %0d arrived",
+                      TRAIN_ALONE_MESSAGES, TRAIN_ALONE_PACKETS, model.reads_done[0],
+                      model.writes_done[0], model.msgs_done[0], model.packets_done[0]));
+  end
+  lane_traffic(40);
+endtask
+
+// Training timeout at its bounds ----------------------------------------------------
+
+// Side A comes up alone with TRAIN_TIMEOUT 0 (no timeout), 1 (the shortest)
+// and 2000 cycles, then both sides come up with the reset value. A bring-up
+// that times out reaches DOWN with IRQ_STATUS.TRAIN_TIMEOUT set and
+// LINK_DOWN clear, because the link never reached ACTIVE. The reads and
+// writes host A offers meanwhile are held, or taken while DOWN, and all end
+// with SLVERR.
+task automatic test_train_timeout_bounds();
+  int timeouts[3] = '{0, 1, 2000};
+  logic [URA_APB_DATA_BITS-1:0] value;
+  ura_link_state_e state;
+  longint unsigned start, took;
+  for (int k = 0; k < 3; k++) begin
+    longint unsigned slverr_before;
+    fw_write(0, REG_IRQ_STATUS, 32'h1F);
+    fw_write(0, REG_TRAIN_TIMEOUT, 32'(timeouts[k]));
+    firmware_a.program_default_table(URA_FEC_SSC3);
+    start = cycle;
+    firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+
+    // Requests that side A holds while it trains end with SLVERR at its DOWN
+    model.traffic_link_lost();
+    slverr_before = model.slverr_reads[0] + model.slverr_writes[0];
+    queue_random_reads(0, 8, 7, 8);
+    queue_random_writes(0, 4, 7, 8, STROBES_FULL, 4);
+    if (timeouts[k] == 0) begin
+      repeat (30_000) @(posedge clk);
+      firmware_a.link_state(state);
+      if (state != URA_LINK_TRAIN) begin
+        tb_fail($sformatf("side A in state %0d 30,000 cycles into a bring-up with TRAIN_TIMEOUT 0",
+                          state));
+      end
+      firmware_a.ura_link_down();
+      firmware_a.wait_state(URA_LINK_DOWN, 1000);
+    end else begin
+      firmware_a.wait_state(URA_LINK_DOWN, timeouts[k] + 20_000);
+      took = cycle - start;
+      $display("TRAIN_TIMEOUT %0d: side A back in DOWN %0d cycles after its link-up request",
+               timeouts[k], took);
+      if (took < longint'(timeouts[k])) begin
+        tb_fail($sformatf("side A left training after %0d cycles with TRAIN_TIMEOUT %0d", took,
+                          timeouts[k]));
+      end
+      if (took > longint'(timeouts[k]) + 2 * DEFAULT_MARKER_INTERVAL + 200) begin
+        tb_fail($sformatf("side A reached DOWN %0d cycles after its link-up request with TRAIN_TIMEOUT %0d",
+                          took, timeouts[k]));
+      end
+    end
+    model.okay_deadline[0] = cycle + 2;
+    start = cycle;
+    while (!all_idle()) begin
+      if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+        tb_fail($sformatf("TRAIN_TIMEOUT %0d: host A still has %0d reads and %0d writes outstanding at DOWN",
+                          timeouts[k], model.host_outstanding(0), model.host_writes_outstanding(0)));
+      end
+      @(posedge clk);
+    end
+    if (model.slverr_reads[0] + model.slverr_writes[0] != slverr_before + 12) begin
+      tb_fail($sformatf("TRAIN_TIMEOUT %0d: %0d of the 12 requests offered while side A trained ended with SLVERR",
+                        timeouts[k], model.slverr_reads[0] + model.slverr_writes[0] - slverr_before));
+    end
+    model.okay_deadline[0] = '1;
+    model.flush_wire();
+    model.flush_manager();
+    model.traffic_link_back();
+    fw_read(0, REG_IRQ_STATUS, value);
+    $display("TRAIN_TIMEOUT %0d: side A IRQ_STATUS %02x", timeouts[k], value);
+    if (value[1]) tb_fail($sformatf("side A LINK_DOWN set by a bring-up that never reached ACTIVE (TRAIN_TIMEOUT %0d)",
+                                    timeouts[k]));
+    if (value[4] != (timeouts[k] != 0)) begin
+      tb_fail($sformatf("side A IRQ_STATUS.TRAIN_TIMEOUT %0d with TRAIN_TIMEOUT %0d", value[4],
+                        timeouts[k]));
+    end
+    repeat (2000) @(posedge clk);
+  end
+
+  // Both sides come up after the timeouts and carry traffic
+  fw_write(0, REG_TRAIN_TIMEOUT, 32'h0010_0000);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  lane_traffic(60);
+endtask
+
+// Marker error limit -------------------------------------------------------------
+
+localparam int LIMIT_MARKER_INTERVAL = 16;
+
+// One bit of the XOR check byte flipped in count marker words of one transmit
+// lane, spacing marker periods apart
+task automatic damage_markers(int dir, int lane, int count, int spacing);
+  for (int i = 0; i < count; i++) begin
+    longint unsigned start;
+    if (dir == 0) begin
+      channel_ab.aim_word(lane, 32'hFFFF_0000, {8'h4D, 5'(lane), 19'h0}, 0,
+                          int'($urandom_range(0, 7)));
+    end else begin
+      channel_ba.aim_word(lane, 32'hFFFF_0000, {8'h4D, 5'(lane), 19'h0}, 0,
+                          int'($urandom_range(0, 7)));
+    end
+    start = cycle;
+    while (((dir == 0) ? channel_ab.word_aim_lane : channel_ba.word_aim_lane) >= 0) begin
+      if (cycle - start > 100_000) tb_fail($sformatf("no marker word on lane %0d to damage", lane));
+      @(posedge clk);
+    end
+    repeat (spacing * (LIMIT_MARKER_INTERVAL + 1)) @(posedge clk);
+  end
+endtask
+
+// MARKER_ERR_LIMIT L of 1 to 4 on an idle link. Exactly L check failures on
+// a lane in use, spaced apart, each way, must leave every lane good with no
+// recovery and count L in LANE_MARKER_ERR. Then 2L + 2 failures in a row on
+// spare lane 17, which is not in use, must mark it failed in LANE_GOOD, with
+// no recovery either, because only a lane in use starts one. The link then
+// carries traffic.
+task automatic test_marker_err_limit();
+  int limit, lanes[SIDES];
+  logic [URA_APB_DATA_BITS-1:0] value;
+  limit = int'($urandom_range(1, 4));
+  set_marker_interval(LIMIT_MARKER_INTERVAL);
+  write_both(REG_MARKER_ERR_LIMIT, 32'(limit));
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  repeat (200) @(posedge clk);
+  for (int side = 0; side < SIDES; side++) begin
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) fw_write(side, 12'(int'(REG_LANE_MARKER_ERR) + 4 * l), 32'h0);
+  end
+
+  // At the limit, on a lane in use each way
+  lanes = '{int'($urandom_range(0, 15)), int'($urandom_range(0, 15))};
+  $display("MARKER_ERR_LIMIT %0d: %0d check failures on A->B lane %0d and B->A lane %0d", limit,
+           limit, lanes[0], lanes[1]);
+  fork
+    damage_markers(0, lanes[0], limit, 3);
+    damage_markers(1, lanes[1], limit, 3);
+  join
+  repeat (10 * (LIMIT_MARKER_INTERVAL + 1)) @(posedge clk);
+  for (int dir = 0; dir < SIDES; dir++) begin
+    fw_read(1 - dir, 12'(int'(REG_LANE_MARKER_ERR) + 4 * lanes[dir]), value);
+    if (value != 32'(limit)) begin
+      tb_fail($sformatf("side %s LANE_MARKER_ERR[%0d] reads %0d after %0d damaged markers",
+                        side_name(1 - dir), lanes[dir], value, limit));
+    end
+    fw_read(1 - dir, REG_LANE_GOOD, value);
+    if (value[URA_NUM_PHY_LANES-1:0] != ALL_LANES) begin
+      tb_fail($sformatf("side %s LANE_GOOD %05x after %0d marker check failures with MARKER_ERR_LIMIT %0d",
+                        side_name(1 - dir), value, limit, limit));
+    end
+  end
+
+  // Over the limit, on a spare lane out of use
+  $display("%0d check failures in a row on spare lane 17 each way", 2 * limit + 2);
+  fork
+    damage_markers(0, URA_NUM_PHY_LANES - 1, 2 * limit + 2, 0);
+    damage_markers(1, URA_NUM_PHY_LANES - 1, 2 * limit + 2, 0);
+  join
+  repeat (10 * (LIMIT_MARKER_INTERVAL + 1)) @(posedge clk);
+  for (int side = 0; side < SIDES; side++) begin
+    fw_read(side, REG_LANE_GOOD, value);
+    $display("side %s LANE_GOOD %05x", side_name(side), value);
+    if (value[URA_NUM_PHY_LANES-1:0] != (ALL_LANES >> 1)) begin
+      tb_fail($sformatf("side %s LANE_GOOD %05x after %0d marker check failures in a row on unused spare lane 17, expected %05x",
+                        side_name(side), value, 2 * limit + 2, ALL_LANES >> 1));
+    end
+    fw_read(side, REG_LINK_STATUS, value);
+    if (value[2:0] != 3'(URA_LINK_ACTIVE)) begin
+      tb_fail($sformatf("side %s in state %0d after marker failures on an unused spare", side_name(side),
+                        value[2:0]));
+    end
+  end
+  lane_traffic(60);
+endtask
+
 // Stream chunk behind another slot ---------------------------------------------
 
 localparam int STREAM_SECOND_PAIRS = 8;
@@ -951,16 +1235,18 @@ endtask
 // Test selection for this group
 function automatic bit stress_has(string name);
   return name inside {"all_ready_stall", "credit_weight_bounds", "retry_timer_bounds",
-                      "down_in_recovery", "marker_interval_bounds",
-                      "width_cap_change", "csr_byte_strobes", "stream_chunk_bounds", "axi_responses",
+                      "down_in_recovery", "marker_interval_bounds", "width_cap_change",
+                      "csr_byte_strobes", "stream_chunk_bounds", "axi_responses",
+                      "traffic_while_training", "train_timeout_bounds", "marker_err_limit",
                       "latency_stream_second_slot"};
 endfunction
 
 function automatic void stress_setup(string name);
   watchdog_limit = 6_000_000;
-  if (name == "csr_byte_strobes") custom_link_up = 1;
+  if (name inside {"csr_byte_strobes", "marker_err_limit"}) custom_link_up = 1;
   if (name == "width_cap_change") set_reversed(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)));
-  if (name inside {"down_in_recovery", "marker_interval_bounds", "width_cap_change"}) begin
+  if (name inside {"down_in_recovery", "marker_interval_bounds", "width_cap_change",
+                   "traffic_while_training", "train_timeout_bounds", "retry_timer_bounds"}) begin
     custom_link_up = 1;
     monitor_ab.exits_allowed = 1;
     monitor_ba.exits_allowed = 1;
@@ -969,11 +1255,14 @@ endfunction
 
 `URA_TEST(all_ready_stall)
 `URA_TEST(credit_weight_bounds)
-`URA_TEST(retry_timer_bounds)
+`URA_TEST_THEN(retry_timer_bounds, check_recoveries)
 `URA_TEST(down_in_recovery)
 `URA_TEST_THEN(marker_interval_bounds, check_recoveries)
 `URA_TEST_THEN(width_cap_change, check_recoveries)
 `URA_TEST(csr_byte_strobes)
 `URA_TEST(stream_chunk_bounds)
 `URA_TEST(axi_responses)
+`URA_TEST_THEN(traffic_while_training, check_recoveries)
+`URA_TEST_THEN(train_timeout_bounds, check_recoveries)
+`URA_TEST(marker_err_limit)
 `URA_TEST(latency_stream_second_slot)

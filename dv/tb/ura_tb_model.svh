@@ -50,6 +50,8 @@ class ura_tb_model;
   longint unsigned ar_checked[SIDES];
   longint unsigned okay_deadline[SIDES];
   bit resp_varied = 0;
+  longint unsigned r_resp_seen[4] = '{0, 0, 0, 0};
+  longint unsigned b_resp_seen[4] = '{0, 0, 0, 0};
   bit link_lost[SIDES];
 
   // Writes: bursts at the host until their B, and what the far memory should see
@@ -169,6 +171,7 @@ class ura_tb_model;
               ));
       return;
     end
+    r_resp_seen[resp]++;
     begin
       read_burst_t burst;
       burst = host_pending[side][index];
@@ -463,6 +466,7 @@ class ura_tb_model;
     int index;
     ura_tb_write wr;
     logic [1:0] expected;
+    b_resp_seen[resp]++;
     index = -1;
     foreach (host_writes[side][i]) begin
       if (host_writes[side][i].aw_done && host_writes[side][i].rec.attr.id == id) begin

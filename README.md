@@ -150,6 +150,7 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | idle-link latency, AR valid to PHY, FEC on, 16 lanes, 2.048 Gb/s per lane | at most 6 cycles | 5 cycles (6 when a marker beat is due) | `make test TEST=latency SEED=1` |
 | idle-link latency, PHY to ARVALID | at most 8 cycles | 7 cycles | `make test TEST=latency SEED=1` |
 | idle-link latency, every record kind, 2.048 Gb/s per lane, default and dense sets | at most 6 and 8 cycles | at most 6 to the PHY and 8 from it, the second slot of a flit included; stream 8 from the PHY behind its register slice, every other kind 7 | `make test TEST=latency_all_kinds SEED=1` |
+| PHY to `m_axis_tvalid` of a stream chunk behind another slot in its flit, a beat every 2 or 4 cycles (reported only) | none | 9 cycles for every one of 8 chunks, seeds 1 and 2 | `make test TEST=latency_stream_second_slot SEED=1` |
 | idle-link latency of a lone AR or message at a beat interval of D = 2, 4, 8 cycles (1.024, 0.512, 0.256 Gb/s per lane), default and dense sets | 6 + 2 x (D - 1) to the PHY (8, 12, 20), or 6 + 3 x (D - 1) when a marker beat is taken on the way (9, 15, 27); 8 + (D - 1) from it | default set, seeds 1 and 2: without a marker beat at most 7, 11 and 19 cycles, with one at most 8, 15 and 27; dense set: at most 6, 10 and 14, with a marker beat 6, 14 and 22; 7 from the PHY in both | `make test TEST=latency_reduced_rates SEED=1`, `make test TEST=latency_all_kinds SEED=1 FORMAT=dense` |
 | the same, sequenced format set (reported only) | none | 10, 14 and 22 cycles to the PHY at D = 2, 4 and 8 (30 with a marker beat at D = 8), 7 from it; AR and AW 9 cycles to the PHY at 2.048 Gb/s, W 8, message 7, R and B 6, stream 5 | `make test TEST=latency_all_kinds SEED=1 FORMAT=seq` |
 | damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 100.00% of 1,109 (seed 1) and of 1,105 (seed 2) in the default build; in the dense build, before the lanes lock hold and the stream slice, 100.00% of 1,108 and 99.82% of 1,105; none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
@@ -217,7 +218,7 @@ Known weaknesses:
 - A lone stream record reaches `m_axis_tvalid` 8 cycles after the PHY, at the
   bound, because of the stream output's register slice. A stream chunk that
   shares a flit behind another slot, which the latency target does not
-  cover, was not measured; by reasoning it takes 9.
+  cover, takes 9 (`make test TEST=latency_stream_second_slot SEED=1`).
 - A side's ACK timer still runs while it stays ACTIVE after its peer has
   left, for up to one marker period, so `ACK_TIMEOUT` must be longer than
   that to keep one replay per recovery.
