@@ -1473,6 +1473,25 @@ Test plan
        ``IRQ_STATUS.TRAIN_TIMEOUT`` and leaves ``LINK_DOWN`` clear. Then both
        sides come up and carry traffic
      - @TRAIN_TIMEOUT_BOUNDS@
+   * - ``marker_err_limit``
+     - ``MARKER_INTERVAL`` 16, ``MARKER_ERR_LIMIT`` L of 1 to 4, idle link.
+       One bit of the check byte flipped in exactly L marker words, spaced
+       three marker periods apart, on a lane in use each way must count L in
+       ``LANE_MARKER_ERR`` and leave every lane good with no recovery. Then
+       2L + 2 failures in a row on spare lane 17, not in use, must clear its
+       ``LANE_GOOD`` bit on both sides with no recovery, and the link must
+       carry traffic
+     - @MARKER_ERR_LIMIT@
+   * - ``csr_back_to_back``
+     - 40 bursts of 2 to 12 APB accesses per side with ``PSEL`` held high
+       from each access phase to the next setup phase, a quarter of the
+       writes with random strobes: ID, an unmapped address (PSLVERR, reads
+       zero), counters, read-write registers and parser table words, each
+       read checked against a shadow of the writes before it. First with the
+       link DOWN, then ACTIVE under reads both ways, where parser table
+       writes must get PSLVERR, only registers that leave the link alone are
+       written, and the link must stay ACTIVE
+     - @CSR_BACK_TO_BACK@
    * - ``latency_stream_second_slot``
      - idle link, FEC on, 16 lanes, a beat every second or fourth cycle. A
        message or an AR and 0 to 3 cycles later a 16-byte packet, behind two

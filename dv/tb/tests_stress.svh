@@ -1100,6 +1100,185 @@ task automatic test_marker_err_limit();
   lane_traffic(60);
 endtask
 
+// APB accesses back to back ------------------------------------------------------
+
+localparam int B2B_BURSTS = 40;
+localparam logic [11:0] B2B_UNMAPPED = 12'h038;
+
+// Shadow of the read-write registers and parser table words of each side,
+// with the writable bits of each
+logic [31:0] b2b_shadow[SIDES][int];
+logic [31:0] b2b_mask[int];
+
+task automatic b2b_load(int side);
+  logic [11:0] addr;
+  logic [31:0] mask, reset_value, value;
+  b2b_shadow[side].delete();
+  for (int r = 0; r < CSR_RW_REGS; r++) begin
+    csr_rw_reg(r, addr, mask, reset_value);
+    csr_read(side, addr, value);
+    b2b_shadow[side][int'(addr)] = value;
+    b2b_mask[int'(addr)] = mask;
+  end
+  for (int e = 0; e < CSR_PRS_ENTRIES; e++) begin
+    for (int w = 0; w < CSR_PRS_WORDS; w++) begin
+      addr = csr_prs_addr(e, w);
+      csr_read(side, addr, value);
+      b2b_shadow[side][int'(addr)] = value;
+      b2b_mask[int'(addr)] = (w == 0) ? CSR_PRS_CTRL_MASK : CSR_PRS_FIELD_MASK;
+    end
+  end
+endtask
+
+// One burst of random accesses with no idle cycle between them, each
+// checked against the shadow: ID, an unmapped address, counters, read-write
+// registers (while ACTIVE only those that leave the link alone) and parser
+// table words (refused while ACTIVE)
+task automatic b2b_burst(int side, bit active, int count);
+  logic [11:0] addrs[$];
+  bit writes[$], errors[$], checks[$], slverrs[$];
+  logic [31:0] data[$], expects[$], read_data[$];
+  logic [3:0] strobes[$];
+  logic [11:0] reg_addr, reg_list[$];
+  logic [31:0] mask, reset_value;
+  for (int r = 0; r < CSR_RW_REGS; r++) begin
+    csr_rw_reg(r, reg_addr, mask, reset_value);
+    if (!active || !(reg_addr inside {REG_MARKER_INTERVAL, REG_CREDIT_INTERVAL})) reg_list.push_back(reg_addr);
+  end
+  for (int i = 0; i < count; i++) begin
+    int kind;
+    logic [11:0] a;
+    logic [31:0] d, merged, expected;
+    logic [3:0] st;
+    bit w, err, chk, legal;
+    kind = int'($urandom_range(0, 9));
+    st = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF;
+    d = $urandom;
+    w = 1'($urandom_range(0, 1));
+    err = 0;
+    chk = 0;
+    expected = '0;
+    if (kind == 0) begin
+      a = REG_ID;
+      w = 0;
+      chk = 1;
+      expected = ID_VALUE;
+    end else if (kind == 1) begin
+      a = B2B_UNMAPPED;
+      err = 1;
+      chk = !w;
+    end else if (kind == 2) begin
+      a = 12'(int'(REG_COUNTERS) + 4 * int'($urandom_range(0, COUNTERS - 1)));
+      w = 0;
+    end else begin
+      if (kind <= 6) a = reg_list[$urandom_range(0, reg_list.size() - 1)];
+      else a = csr_prs_addr(int'($urandom_range(0, CSR_PRS_ENTRIES - 1)),
+                            int'($urandom_range(0, CSR_PRS_WORDS - 1)));
+      if (a == REG_LINK_CTRL) begin
+        d[1:0] = 2'b00;
+        d[8] = 1'b1;
+      end
+      if (active && a inside {REG_ACK_TIMEOUT, REG_NAK_TIMEOUT}) d[15:9] |= 7'h01;
+      if (active && a == REG_MARKER_ERR_LIMIT) d[7:0] |= 8'h01;
+      if (a == REG_MARKER_INTERVAL && d[9:2] == 0) d[9:2] = 8'h01;
+      merged = (b2b_shadow[side][int'(a)] & ~strobe_bits(st)) | (d & strobe_bits(st));
+      legal = 1;
+      if (a == REG_MARKER_INTERVAL && merged[9:2] == 0) legal = 0;
+      if (a >= REG_PRS_CTRL && ((int'(a) - int'(REG_PRS_CTRL)) % int'(REG_PRS_STRIDE)) == 0) begin
+        if (int'(d[13:8]) > CSR_LEN_BASE_MAX || int'(merged[13:8]) > CSR_LEN_BASE_MAX) legal = 0;
+        if ((d[0] && d[3:1] == 3'd7) || (merged[0] && merged[3:1] == 3'd7)) legal = 0;
+      end
+      if (!legal) w = 0;
+      if (w) begin
+        if (a >= REG_PRS_CTRL && active) begin
+          err = 1;
+        end else begin
+          merged &= b2b_mask[int'(a)];
+          if (a == REG_LINK_CTRL && st[0] && d[3:2] == 2'b11) merged[3:2] = 2'b10;
+          b2b_shadow[side][int'(a)] = merged;
+        end
+      end else begin
+        chk = 1;
+        expected = b2b_shadow[side][int'(a)];
+      end
+    end
+    addrs.push_back(a);
+    writes.push_back(w);
+    data.push_back(d);
+    strobes.push_back(w ? st : 4'h0);
+    errors.push_back(err);
+    checks.push_back(chk);
+    expects.push_back(expected);
+  end
+  if (side == 0) firmware_a.apb_back_to_back(addrs, writes, data, strobes, read_data, slverrs);
+  else firmware_b.apb_back_to_back(addrs, writes, data, strobes, read_data, slverrs);
+  foreach (addrs[i]) begin
+    if ($test$plusargs("B2B_TRACE")) begin
+      $display("cycle %0d side %s access %0d of %0d: %s %03x data %08x strobes %b, PSLVERR %0d, read %08x",
+               cycle, side_name(side), i, addrs.size(), writes[i] ? "write" : "read ", addrs[i],
+               data[i], strobes[i], slverrs[i], read_data[i]);
+    end
+    if (slverrs[i] != errors[i] || (checks[i] && read_data[i] != expects[i])) begin
+      for (int j = 0; j <= i; j++) begin
+        $display("side %s burst access %0d: %s %03x data %08x strobes %b, PSLVERR %0d, read %08x",
+                 side_name(side), j, writes[j] ? "write" : "read ", addrs[j], data[j], strobes[j],
+                 slverrs[j], read_data[j]);
+      end
+    end
+    if (slverrs[i] != errors[i]) begin
+      tb_fail($sformatf("side %s, access %0d of a back-to-back burst: %s of %08x at %03x with strobes %b gave PSLVERR %0d, expected %0d",
+                        side_name(side), i, writes[i] ? "write" : "read", data[i], addrs[i],
+                        strobes[i], slverrs[i], errors[i]));
+    end
+    if (checks[i] && read_data[i] != expects[i]) begin
+      tb_fail($sformatf("side %s, access %0d of a back-to-back burst: read of %03x gave %08x, expected %08x",
+                        side_name(side), i, addrs[i], read_data[i], expects[i]));
+    end
+  end
+endtask
+
+// Bursts of APB accesses with PSEL held high from one transfer to the next,
+// first with the link DOWN and then ACTIVE under reads both ways. Every
+// write must land with its strobes, every read return the shadow, and the
+// link must stay ACTIVE.
+task automatic test_csr_back_to_back();
+  logic [11:0] addr;
+  logic [31:0] mask, reset_value;
+  for (int side = 0; side < SIDES; side++) begin
+    b2b_load(side);
+    for (int k = 0; k < B2B_BURSTS; k++) b2b_burst(side, 0, int'($urandom_range(2, 12)));
+    for (int r = 0; r < CSR_RW_REGS; r++) begin
+      csr_rw_reg(r, addr, mask, reset_value);
+      csr_write(side, addr, reset_value, 1'b0, "read-write register");
+    end
+    for (int e = 0; e < CSR_PRS_ENTRIES; e++) begin
+      for (int w = 0; w < CSR_PRS_WORDS; w++) csr_write(side, csr_prs_addr(e, w), 32'h0, 1'b0, "parser table word");
+    end
+  end
+  link_up_both(URA_FEC_SSC3);
+  queue_random_reads(0, 200, 15, 32);
+  queue_random_reads(1, 200, 15, 32);
+  fork
+    begin
+      b2b_load(0);
+      for (int k = 0; k < B2B_BURSTS; k++) b2b_burst(0, 1, int'($urandom_range(2, 12)));
+    end
+    begin
+      b2b_load(1);
+      for (int k = 0; k < B2B_BURSTS; k++) b2b_burst(1, 1, int'($urandom_range(2, 12)));
+    end
+  join
+  drain(DRAIN_TIMEOUT);
+  for (int side = 0; side < SIDES; side++) begin
+    logic [31:0] value;
+    csr_read(side, REG_LINK_STATUS, value);
+    if (value[2:0] != 3'(URA_LINK_ACTIVE)) begin
+      tb_fail($sformatf("side %s in state %0d after back-to-back register accesses", side_name(side),
+                        value[2:0]));
+    end
+  end
+endtask
+
 // Stream chunk behind another slot ---------------------------------------------
 
 localparam int STREAM_SECOND_PAIRS = 8;
@@ -1238,12 +1417,12 @@ function automatic bit stress_has(string name);
                       "down_in_recovery", "marker_interval_bounds", "width_cap_change",
                       "csr_byte_strobes", "stream_chunk_bounds", "axi_responses",
                       "traffic_while_training", "train_timeout_bounds", "marker_err_limit",
-                      "latency_stream_second_slot"};
+                      "csr_back_to_back", "latency_stream_second_slot"};
 endfunction
 
 function automatic void stress_setup(string name);
   watchdog_limit = 6_000_000;
-  if (name inside {"csr_byte_strobes", "marker_err_limit"}) custom_link_up = 1;
+  if (name inside {"csr_byte_strobes", "marker_err_limit", "csr_back_to_back"}) custom_link_up = 1;
   if (name == "width_cap_change") set_reversed(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)));
   if (name inside {"down_in_recovery", "marker_interval_bounds", "width_cap_change",
                    "traffic_while_training", "train_timeout_bounds", "retry_timer_bounds"}) begin
@@ -1265,4 +1444,5 @@ endfunction
 `URA_TEST_THEN(traffic_while_training, check_recoveries)
 `URA_TEST_THEN(train_timeout_bounds, check_recoveries)
 `URA_TEST(marker_err_limit)
+`URA_TEST(csr_back_to_back)
 `URA_TEST(latency_stream_second_slot)

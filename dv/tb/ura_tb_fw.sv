@@ -140,6 +140,45 @@ module ura_tb_fw
     call_busy = 1'b0;
   endtask
 
+  // Accesses back to back: each setup phase follows the previous access phase
+  // with PSEL held high, so the bus is never idle between them
+  task automatic apb_back_to_back(input logic [URA_APB_ADDR_BITS-1:0] addrs[$],
+                                  input bit writes[$], input logic [URA_APB_DATA_BITS-1:0] data[$],
+                                  input logic [3:0] strobes[$],
+                                  output logic [URA_APB_DATA_BITS-1:0] read_data[$],
+                                  output bit slverrs[$]);
+    int waited;
+    while (call_busy) @(posedge clk);
+    call_busy = 1'b1;
+    read_data.delete();
+    slverrs.delete();
+    @(posedge clk);
+    foreach (addrs[i]) begin
+      paddr <= addrs[i];
+      pwrite <= writes[i];
+      pwdata <= data[i];
+      pstrb <= strobes[i];
+      psel <= 1'b1;
+      penable <= 1'b0;
+      @(posedge clk);
+      penable <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        if (waited > APB_TIMEOUT) begin
+          tb_fail($sformatf("firmware %s: no PREADY at address %03x", side_name(SIDE), addrs[i]));
+        end
+      end while (!pready);
+      read_data.push_back(prdata);
+      slverrs.push_back(pslverr);
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pstrb <= 4'hF;
+    call_busy = 1'b0;
+  endtask
+
   // An access phase held on the bus with no wait for PREADY, for reset checks only
   task automatic hold_access(input logic [URA_APB_ADDR_BITS-1:0] addr);
     paddr = addr;
