@@ -46,7 +46,10 @@ Testbench structure
        AWREADY and WREADY stalls, and B responses come back after a random
        delay in any order across IDs. Writes to pages with address bits 47:46
        both set get DECERR, so a write response is seen to travel back
-       unchanged, and every read beat is OKAY. It
+       unchanged, and every read beat is OKAY. A test can also have those
+       pages answer reads with DECERR, and pages with bits 47:46 at 01
+       answer writes and read beats at address bit 4 with EXOKAY (see
+       ``axi_responses``). It
        takes W beats only for an accepted AW and fails a WVALID with no AW
        accepted or on AWVALID
    * - ``ura_tb_stream_src``
@@ -56,7 +59,8 @@ Testbench structure
        now and then a ``tlast`` beat with no bytes). ``tuser`` carries the
        timestamp on the first beat and random values on the others. A dense
        packet can also be forged, so that its bytes become lane words in the
-       flits (see ``notice_payload_all_beats``)
+       flits (see ``notice_payload_all_beats``), and a packet can have no
+       kept bytes at all, in one to three beats
    * - ``ura_tb_stream_sink``
      - one per side on ``m_axis``, with random TREADY stalls. Hands every beat
        to the model and checks that a beat holds still until taken
@@ -67,7 +71,10 @@ Testbench structure
      - APB tasks ``apb_read`` and ``apb_write`` and the firmware calls
        ``ura_link_up``, ``ura_link_down``, ``ura_parse_slot`` and
        ``ura_parse_entry`` with the arguments of the C header, plus the
-       default parser table and a link state poll
+       default parser table and a link state poll. Writes drive
+       ``apb_pstrb`` 0xF, but for ``apb_write_strobed``, and every access
+       leaves the bus idle for a cycle, but for ``apb_back_to_back``, which
+       runs a list of accesses with ``PSEL`` held high
    * - ``ura_tb_phy_mon``
      - one per direction on the transmit lanes, ahead of the channel, so it
        checks what the transmitter sent and never sees the channel's damage.
