@@ -1397,8 +1397,10 @@ Test plan
        ARREADY, AWREADY and WREADY, TREADY and ``msg_out_ready`` on both
        sides) go low together for 1,500 to 5,000 cycles and come back one at
        a time in random order, with the PHY ready thinned in every other
-       round. The W, stream and message receive queues must each have been
-       full in one direction at least once
+       round. In the second and fourth rounds a random side asks for a
+       recovery while everything is stalled. The W, stream and message
+       receive queues must each have been full in one direction at least
+       once
      - @ALL_READY_STALL@
    * - ``credit_weight_bounds``
      - a link-up for each ``CREDIT_INTERVAL`` of 0, 1, 2 and 31 in random

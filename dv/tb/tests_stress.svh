@@ -40,12 +40,17 @@ endfunction
 // Every ready of both sides goes low at once while every port of both sides
 // keeps offering traffic, so every receive queue and credit runs out. The
 // readies then come back one at a time in random order, and the reference
-// model checks every transfer.
+// model checks every transfer. In odd rounds one side asks for a recovery
+// while everything is stalled.
 task automatic test_all_ready_stall();
   int order[STALL_KNOBS];
   longint unsigned peak[SIDES][URA_NUM_CHAN];
   string text;
+  // The side still ACTIVE takes the training words of a recovering peer for
+  // flits until its next marker beat, and counts them as damaged
+  errors_expected = 1;
   for (int d = 0; d < SIDES; d++) for (int c = 0; c < URA_NUM_CHAN; c++) peak[d][c] = 0;
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
   set_backpressure(10, 10, 10);
   set_write_backpressure(10, 10, 10);
   set_stream_backpressure(10, 10);
@@ -77,6 +82,15 @@ task automatic test_all_ready_stall();
     end
     $display("cycle %0d: round %0d, every ready low for %0d cycles, queue fill A->B / B->A (AR AW W R B STRM MSG):%s",
              cycle, round, hold, text);
+
+    // In odd rounds a recovery with every queue full and every ready still low
+    if (round % 2 == 1) begin
+      int side;
+      side = int'($urandom_range(0, 1));
+      if (side == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      wait_recovered($sformatf("recovery asked for by side %s with every ready low", side_name(side)), 0);
+    end
 
     // Back one at a time
     foreach (order[k]) order[k] = k;
@@ -1425,14 +1439,15 @@ function automatic void stress_setup(string name);
   if (name inside {"csr_byte_strobes", "marker_err_limit", "csr_back_to_back"}) custom_link_up = 1;
   if (name == "width_cap_change") set_reversed(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)));
   if (name inside {"down_in_recovery", "marker_interval_bounds", "width_cap_change",
-                   "traffic_while_training", "train_timeout_bounds", "retry_timer_bounds"}) begin
+                   "traffic_while_training", "train_timeout_bounds", "retry_timer_bounds",
+                   "all_ready_stall"}) begin
     custom_link_up = 1;
     monitor_ab.exits_allowed = 1;
     monitor_ba.exits_allowed = 1;
   end
 endfunction
 
-`URA_TEST(all_ready_stall)
+`URA_TEST_THEN(all_ready_stall, check_recoveries)
 `URA_TEST(credit_weight_bounds)
 `URA_TEST_THEN(retry_timer_bounds, check_recoveries)
 `URA_TEST(down_in_recovery)
