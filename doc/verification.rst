@@ -202,6 +202,15 @@ zero. Tests that damage flits allow the first five, but ``PROTOCOL_ERRORS`` and
 ``RECOVERIES`` must still read zero. All sixteen counters are printed, so the
 NAKs and replays caused by a full payload FIFO can be seen in the log.
 
+Every test with a recovery allows the first five as well, on a clean channel
+too. The side still ACTIVE takes the training words of its recovering peer
+for flits until its next marker beat, drops them as damaged and counts them,
+and some of them even count as corrected. For example, ``table_write_recovery``
+seed 1, whose four recoveries are all asked for by firmware, ends with
+``FEC_UNCORR`` 228 and 61 way corrections on side A and 156 and 34 on side B.
+The interface specification does not say whether such beats count, so no
+test holds them to zero.
+
 The FEC encoder solves for the two check symbols of each way directly. With A
 and B the sums of the data symbols and of the data symbols times alpha^j, the
 check symbols at positions p and p+1 are c(p+1) = (A + B alpha^-p) / (1 +
@@ -1401,7 +1410,7 @@ Test plan
        recovery while everything is stalled. The W, stream and message
        receive queues must each have been full in one direction at least
        once
-     - @ALL_READY_STALL@
+     - passes on seeds 1 and 2
    * - ``credit_weight_bounds``
      - a link-up for each ``CREDIT_INTERVAL`` of 0, 1, 2 and 31 in random
        order and a random FEC mode, every kind of traffic both ways and then
@@ -1409,7 +1418,7 @@ Test plan
        credit block rule of that interval. ``VC_WEIGHT`` is written with its
        corner values (0x0000, 0xFFFF, one VC at 15) and random ones on a
        random side during traffic, and every write is read back
-     - @CREDIT_WEIGHT_BOUNDS@
+     - passes on seeds 1 and 2
    * - ``retry_timer_bounds``
      - ``ACK_TIMEOUT`` and ``NAK_TIMEOUT`` at (1, 0), (0, 1), (2, 0), (0, 2),
        (3, 1) and (1, 1) in a random rotation and then at 65,535 both.
@@ -1418,7 +1427,7 @@ Test plan
        every second NAK lost. Each short setting meets a recovery asked for
        by a random side in mid-traffic. Every transfer must be delivered,
        each side must send NAKs, and a timer set to 0 must count no timeout
-     - @RETRY_TIMER_BOUNDS@
+     - passes on seeds 1 and 2. With ``ACK_TIMEOUT`` 1 each side counts over 1,000 ACK timeouts in one setting
    * - ``down_in_recovery``
      - every kind of traffic both ways at 2.048, 1.024 or 0.512 Gb/s, a
        recovery started by a link-up request or a lane failure, and
@@ -1428,13 +1437,13 @@ Test plan
        ``IRQ_STATUS.LINK_DOWN`` set, every outstanding transfer must complete
        as in ``down_all_ports``, and the link must come up again and carry
        traffic. At least half of the requests must meet a side out of ACTIVE
-     - @DOWN_IN_RECOVERY@
+     - passes on seeds 1 and 2, about 30 s of CPU time each, most of it spent waiting for the training timeout of the side left training
    * - ``marker_interval_bounds``
      - ``MARKER_INTERVAL`` 4 at 16 and at 4 lanes (a marker beat after every
        flit), and a write of 1023, which must read back as 1020, at 16 lanes.
        Each with every kind of traffic both ways at a random lane rate and a
        lane failure repaired onto a spare under it
-     - @MARKER_INTERVAL_BOUNDS@
+     - passes on seeds 1 and 2
    * - ``width_cap_change``
      - both channels reversed or not at random, every kind of traffic both
        ways at a random lane rate, FEC on and then off. One side writes a
@@ -1444,7 +1453,7 @@ Test plan
        direction goes to 8 lanes) and given back. Each recovery must end with
        the widths and ``LANE_GOOD`` of the new fields, and ``IRQ_STATUS``
        with ``LINK_UP`` and ``RECOVERY`` and without ``LINK_DOWN``
-     - @WIDTH_CAP_CHANGE@
+     - passes on seeds 1 and 2
    * - ``csr_byte_strobes``
      - APB writes with random ``apb_pstrb``: every read-write register and
        parser table word must keep its unstrobed bytes (a ``WIDTH_CAP`` of 3
@@ -1453,7 +1462,7 @@ Test plan
        strobes do nothing, a link-up with strobes 0x1 keeps FEC on from
        byte 1, a counter write clears with any strobes (0 included), and
        ``IRQ_STATUS`` clears only in a strobed byte
-     - @CSR_BYTE_STROBES@
+     - passes on seeds 1 and 2
    * - ``stream_chunk_bounds``
      - back-to-back packets both ways at every chunk limit of the FEC mode:
        packets with no kept bytes (one to three beats), a short packet in
@@ -1461,27 +1470,27 @@ Test plan
        first chunk with zero to three middle chunks and a tail, each -2 to
        +2 bytes around the limit, dense or sparse. FEC on and off, at 2.048
        and 0.512 Gb/s, with and without source gaps and sink stalls
-     - @STREAM_CHUNK_BOUNDS@
+     - passes on seeds 1 and 2
    * - ``axi_responses``
      - reads and writes both ways with the far memories answering DECERR
        for pages with address bits 47:46 at 11 and EXOKAY on beats with
        address bit 4 set in pages at 01 (writes there get EXOKAY). Every R
        beat and B must carry the memory's response, and both codes must come
        back in R and in B
-     - @AXI_RESPONSES@
+     - passes on seeds 1 and 2
    * - ``traffic_while_training``
      - side A trains alone for 3,000 cycles with side B DOWN while its host,
        stream source and message source offer 20 reads, 10 writes, 6 packets
        and 24 messages. The link is not DOWN, so the drop counters must stay
        at zero and, once side B comes up, every transfer must arrive
-     - @TRAFFIC_WHILE_TRAINING@
+     - passes on seeds 1 and 2. On seed 1 side A took 4 messages and 15 stream beats while it trained, and they arrived
    * - ``train_timeout_bounds``
      - side A comes up alone with ``TRAIN_TIMEOUT`` 0 (still in TRAIN after
        30,000 cycles), 1 and 2,000 (DOWN no earlier than the timeout and
        within two marker periods after it). A timed-out bring-up sets
        ``IRQ_STATUS.TRAIN_TIMEOUT`` and leaves ``LINK_DOWN`` clear. Then both
        sides come up and carry traffic
-     - @TRAIN_TIMEOUT_BOUNDS@
+     - passes on seeds 1 and 2, DOWN 17 cycles after the link-up request with ``TRAIN_TIMEOUT`` 1 and 2,008 with 2,000
    * - ``marker_err_limit``
      - ``MARKER_INTERVAL`` 16, ``MARKER_ERR_LIMIT`` L of 1 to 4, idle link.
        One bit of the check byte flipped in exactly L marker words, spaced
@@ -1490,7 +1499,7 @@ Test plan
        2L + 2 failures in a row on spare lane 17, not in use, must clear its
        ``LANE_GOOD`` bit on both sides with no recovery, and the link must
        carry traffic
-     - @MARKER_ERR_LIMIT@
+     - passes on seeds 1 and 2
    * - ``csr_back_to_back``
      - 40 bursts of 2 to 12 APB accesses per side with ``PSEL`` held high
        from each access phase to the next setup phase, a quarter of the
@@ -1500,7 +1509,7 @@ Test plan
        link DOWN, then ACTIVE under reads both ways, where parser table
        writes must get PSLVERR, only registers that leave the link alone are
        written, and the link must stay ACTIVE
-     - @CSR_BACK_TO_BACK@
+     - passes on seeds 1 and 2
    * - ``latency_stream_second_slot``
      - idle link, FEC on, 16 lanes, a beat every second or fourth cycle. A
        message or an AR and 0 to 3 cycles later a 16-byte packet, behind two
@@ -1508,7 +1517,7 @@ Test plan
        have shared a flit behind the other slot. Reports the cycles from the
        last lane word of that flit on the PHY to ``m_axis_tvalid``, with no
        target, since the latency target covers a lone transfer only
-     - @LATENCY_STREAM_SECOND_SLOT@
+     - passes on seeds 1 and 2, 9 cycles for each of the 8 chunks (7 for the slot ahead of it)
 
 The status column gives the result of the last run of each test. The gate
 (``make test``) runs every top-level test once, on its first listed seed, and
