@@ -1433,10 +1433,13 @@ Test plan
        recovery started by a link-up request or a lane failure, and
        ``ura_link_down`` on a random side at the first poll with a side out
        of ACTIVE, with both out, or with one in DESKEW or CONFIG, six rounds
-       with ``TRAIN_TIMEOUT`` 20,000. Both sides must reach DOWN with
-       ``IRQ_STATUS.LINK_DOWN`` set, every outstanding transfer must complete
-       as in ``down_all_ports``, and the link must come up again and carry
-       traffic. At least half of the requests must meet a side out of ACTIVE
+       with ``TRAIN_TIMEOUT`` 20,000. In every second round that side is
+       reset instead, with its own ports, as in
+       ``reset_each_side_all_traffic``. Both sides must reach DOWN with
+       ``IRQ_STATUS.LINK_DOWN`` set (the peer only, after a reset), every
+       outstanding transfer must complete as in ``down_all_ports``, and the
+       link must come up again and carry traffic. At least half of the
+       requests must meet a side out of ACTIVE
      - passes on seeds 1 and 2, about 30 s of CPU time each, most of it spent waiting for the training timeout of the side left training
    * - ``marker_interval_bounds``
      - ``MARKER_INTERVAL`` 4 at 16 and at 4 lanes (a marker beat after every

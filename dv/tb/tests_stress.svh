@@ -338,11 +338,12 @@ localparam int DOWN_RECOVERY_ROUNDS = 6;
 localparam int DOWN_RECOVERY_TRAIN_TIMEOUT = 20_000;
 
 // Every kind of traffic both ways, a recovery started by a link-up request or
-// a lane failure, and a link-down request on a random side while one side or
-// both are in RECOVERY, DESKEW or CONFIG. A side left training alone reaches
-// DOWN by the training timeout. Both sides must reach DOWN with LINK_DOWN set,
-// every outstanding transfer must complete, and the link must come up again
-// and carry traffic.
+// a lane failure, and a link-down request on a random side, or in odd rounds
+// a reset of it, while one side or both are in RECOVERY, DESKEW or CONFIG. A
+// side left training alone reaches DOWN by the training timeout. Both sides
+// must reach DOWN with LINK_DOWN set (the peer only, after a reset), every
+// outstanding transfer must complete, and the link must come up again and
+// carry traffic.
 task automatic test_down_in_recovery();
   int hits;
   errors_expected = 1;
@@ -396,21 +397,29 @@ task automatic test_down_in_recovery();
       end
     end
     requester = int'($urandom_range(0, 1));
-    $display("cycle %0d: round %0d, %s on side %s, link-down asked on side %s in states A %0d B %0d",
+    $display("cycle %0d: round %0d, %s on side %s, %s of side %s in states A %0d B %0d",
              cycle, round, lane_event ? "lane failure" : "link-up request", side_name(starter),
-             side_name(requester), states[0], states[1]);
+             (round % 2 == 1) ? "reset" : "link-down request", side_name(requester), states[0],
+             states[1]);
     if (states[0] != URA_LINK_ACTIVE || states[1] != URA_LINK_ACTIVE) hits++;
 
-    down_from_side(requester);
+    // Odd rounds reset the side instead, with its own ports, and offer a
+    // transfer on every one of them in the first cycle after the reset
+    if (round % 2 == 1) begin
+      reset_side_now(requester);
+      write_both(REG_TRAIN_TIMEOUT, 32'(DOWN_RECOVERY_TRAIN_TIMEOUT));
+    end else begin
+      down_from_side(requester);
 
-    // Both sides had reached ACTIVE, so both ran the DOWN actions of a link that was up
-    for (int side = 0; side < SIDES; side++) begin
-      fw_read(side, REG_IRQ_STATUS, irq_status);
-      $display("side %s IRQ_STATUS %02x after the link-down", side_name(side), irq_status);
-      if (irq_status[0]) tb_fail($sformatf("side %s raised IRQ_STATUS.PROTOCOL_ERROR", side_name(side)));
-      if (!irq_status[1]) begin
-        tb_fail($sformatf("round %0d: side %s reads DOWN with IRQ_STATUS.LINK_DOWN clear",
-                          round, side_name(side)));
+      // Both sides had reached ACTIVE, so both ran the DOWN actions of a link that was up
+      for (int side = 0; side < SIDES; side++) begin
+        fw_read(side, REG_IRQ_STATUS, irq_status);
+        $display("side %s IRQ_STATUS %02x after the link-down", side_name(side), irq_status);
+        if (irq_status[0]) tb_fail($sformatf("side %s raised IRQ_STATUS.PROTOCOL_ERROR", side_name(side)));
+        if (!irq_status[1]) begin
+          tb_fail($sformatf("round %0d: side %s reads DOWN with IRQ_STATUS.LINK_DOWN clear",
+                            round, side_name(side)));
+        end
       end
     end
 
