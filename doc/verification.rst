@@ -1440,7 +1440,7 @@ Test plan
        outstanding transfer must complete as in ``down_all_ports``, and the
        link must come up again and carry traffic. At least half of the
        requests must meet a side out of ACTIVE
-     - passes on seeds 1 and 2, about 30 s of CPU time each, most of it spent waiting for the training timeout of the side left training
+     - passes on seeds 1 and 2, 29 and 46 s of CPU time, most of it spent waiting for the training timeout of the side left training
    * - ``marker_interval_bounds``
      - ``MARKER_INTERVAL`` 4 at 16 and at 4 lanes (a marker beat after every
        flit), and a write of 1023, which must read back as 1020, at 16 lanes.
