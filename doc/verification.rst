@@ -46,7 +46,10 @@ Testbench structure
        AWREADY and WREADY stalls, and B responses come back after a random
        delay in any order across IDs. Writes to pages with address bits 47:46
        both set get DECERR, so a write response is seen to travel back
-       unchanged, and every read beat is OKAY. It
+       unchanged, and every read beat is OKAY. A test can also have those
+       pages answer reads with DECERR, and pages with bits 47:46 at 01
+       answer writes and read beats at address bit 4 with EXOKAY (see
+       ``axi_responses``). It
        takes W beats only for an accepted AW and fails a WVALID with no AW
        accepted or on AWVALID
    * - ``ura_tb_stream_src``
@@ -56,7 +59,8 @@ Testbench structure
        now and then a ``tlast`` beat with no bytes). ``tuser`` carries the
        timestamp on the first beat and random values on the others. A dense
        packet can also be forged, so that its bytes become lane words in the
-       flits (see ``notice_payload_all_beats``)
+       flits (see ``notice_payload_all_beats``), and a packet can have no
+       kept bytes at all, in one to three beats
    * - ``ura_tb_stream_sink``
      - one per side on ``m_axis``, with random TREADY stalls. Hands every beat
        to the model and checks that a beat holds still until taken
@@ -67,7 +71,10 @@ Testbench structure
      - APB tasks ``apb_read`` and ``apb_write`` and the firmware calls
        ``ura_link_up``, ``ura_link_down``, ``ura_parse_slot`` and
        ``ura_parse_entry`` with the arguments of the C header, plus the
-       default parser table and a link state poll
+       default parser table and a link state poll. Writes drive
+       ``apb_pstrb`` 0xF, but for ``apb_write_strobed``, and every access
+       leaves the bus idle for a cycle, but for ``apb_back_to_back``, which
+       runs a list of accesses with ``PSEL`` held high
    * - ``ura_tb_phy_mon``
      - one per direction on the transmit lanes, ahead of the channel, so it
        checks what the transmitter sent and never sees the channel's damage.
@@ -194,6 +201,15 @@ test. On a clean channel ``CRC_ERR``, ``FEC_UNCORR``, the three
 zero. Tests that damage flits allow the first five, but ``PROTOCOL_ERRORS`` and
 ``RECOVERIES`` must still read zero. All sixteen counters are printed, so the
 NAKs and replays caused by a full payload FIFO can be seen in the log.
+
+Every test with a recovery allows the first five as well, on a clean channel
+too. The side still ACTIVE takes the training words of its recovering peer
+for flits until its next marker beat, drops them as damaged and counts them,
+and some of them even count as corrected. For example, ``table_write_recovery``
+seed 1, whose four recoveries are all asked for by firmware, ends with
+``FEC_UNCORR`` 228 and 61 way corrections on side A and 156 and 34 on side B.
+The interface specification does not say whether such beats count, so no
+test holds them to zero.
 
 The FEC encoder solves for the two check symbols of each way directly. With A
 and B the sums of the data symbols and of the data symbols times alpha^j, the
@@ -1384,6 +1400,127 @@ Test plan
        in the forged words, and
        ``+FORGE_TRACE`` prints each change of the word kind on both
        transmitters
+   * - ``all_ready_stall``
+     - every kind of traffic both ways, five rounds in which all fourteen
+       readies the testbench drives (RREADY, BREADY, the far memory's
+       ARREADY, AWREADY and WREADY, TREADY and ``msg_out_ready`` on both
+       sides) go low together for 1,500 to 5,000 cycles and come back one at
+       a time in random order, with the PHY ready thinned in every other
+       round. In the second and fourth rounds a random side asks for a
+       recovery while everything is stalled. The W, stream and message
+       receive queues must each have been full in one direction at least
+       once
+     - passes on seeds 1 and 2
+   * - ``credit_weight_bounds``
+     - a link-up for each ``CREDIT_INTERVAL`` of 0, 1, 2 and 31 in random
+       order and a random FEC mode, every kind of traffic both ways and then
+       R data one way, with the flit checker holding every DATA flit to the
+       credit block rule of that interval. ``VC_WEIGHT`` is written with its
+       corner values (0x0000, 0xFFFF, one VC at 15) and random ones on a
+       random side during traffic, and every write is read back
+     - passes on seeds 1 and 2
+   * - ``retry_timer_bounds``
+     - ``ACK_TIMEOUT`` and ``NAK_TIMEOUT`` at (1, 0), (0, 1), (2, 0), (0, 2),
+       (3, 1) and (1, 1) in a random rotation and then at 65,535 both.
+       Reads, writes and messages both ways with random bit errors at 2e-5,
+       every 13th and 17th DATA flit lost and, but for the last setting,
+       every second NAK lost. Each short setting meets a recovery asked for
+       by a random side in mid-traffic. Every transfer must be delivered,
+       each side must send NAKs, and a timer set to 0 must count no timeout
+     - passes on seeds 1 and 2. With ``ACK_TIMEOUT`` 1 each side counts over 1,000 ACK timeouts in one setting
+   * - ``down_in_recovery``
+     - every kind of traffic both ways at 2.048, 1.024 or 0.512 Gb/s, a
+       recovery started by a link-up request or a lane failure, and
+       ``ura_link_down`` on a random side at the first poll with a side out
+       of ACTIVE, with both out, or with one in DESKEW or CONFIG, six rounds
+       with ``TRAIN_TIMEOUT`` 20,000. In every second round that side is
+       reset instead, with its own ports, as in
+       ``reset_each_side_all_traffic``. Both sides must reach DOWN with
+       ``IRQ_STATUS.LINK_DOWN`` set (the peer only, after a reset), every
+       outstanding transfer must complete as in ``down_all_ports``, and the
+       link must come up again and carry traffic. At least half of the
+       requests must meet a side out of ACTIVE
+     - passes on seeds 1 and 2, 29 and 46 s of CPU time, most of it spent waiting for the training timeout of the side left training
+   * - ``marker_interval_bounds``
+     - ``MARKER_INTERVAL`` 4 at 16 and at 4 lanes (a marker beat after every
+       flit), and a write of 1023, which must read back as 1020, at 16 lanes.
+       Each with every kind of traffic both ways at a random lane rate and a
+       lane failure repaired onto a spare under it
+     - passes on seeds 1 and 2
+   * - ``width_cap_change``
+     - both channels reversed or not at random, every kind of traffic both
+       ways at a random lane rate, FEC on and then off. One side writes a
+       new ``WIDTH_CAP`` and ``SPARE_MASK`` into ``LINK_CTRL`` without
+       ``UP`` and the other calls ``ura_link_up`` with them: 8, 4 and 16
+       lanes, then a lane repaired onto a spare, the spares taken away (that
+       direction goes to 8 lanes) and given back. Each recovery must end with
+       the widths and ``LANE_GOOD`` of the new fields, and ``IRQ_STATUS``
+       with ``LINK_UP`` and ``RECOVERY`` and without ``LINK_DOWN``
+     - passes on seeds 1 and 2
+   * - ``csr_byte_strobes``
+     - APB writes with random ``apb_pstrb``: every read-write register and
+       parser table word must keep its unstrobed bytes (a ``WIDTH_CAP`` of 3
+       reads back 2), avoiding values that a refusal rule would meet in the
+       written data or in the merged value. ``UP`` and ``DOWN`` outside the
+       strobes do nothing, a link-up with strobes 0x1 keeps FEC on from
+       byte 1, a counter write clears with any strobes (0 included), and
+       ``IRQ_STATUS`` clears only in a strobed byte
+     - passes on seeds 1 and 2
+   * - ``stream_chunk_bounds``
+     - back-to-back packets both ways at every chunk limit of the FEC mode:
+       packets with no kept bytes (one to three beats), a short packet in
+       one full-control chunk, a tail that can or cannot be joined, and a
+       first chunk with zero to three middle chunks and a tail, each -2 to
+       +2 bytes around the limit, dense or sparse. FEC on and off, at 2.048
+       and 0.512 Gb/s, with and without source gaps and sink stalls
+     - passes on seeds 1 and 2
+   * - ``axi_responses``
+     - reads and writes both ways with the far memories answering DECERR
+       for pages with address bits 47:46 at 11 and EXOKAY on beats with
+       address bit 4 set in pages at 01 (writes there get EXOKAY). Every R
+       beat and B must carry the memory's response, and both codes must come
+       back in R and in B
+     - passes on seeds 1 and 2
+   * - ``traffic_while_training``
+     - side A trains alone for 3,000 cycles with side B DOWN while its host,
+       stream source and message source offer 20 reads, 10 writes, 6 packets
+       and 24 messages. The link is not DOWN, so the drop counters must stay
+       at zero and, once side B comes up, every transfer must arrive
+     - passes on seeds 1 and 2. On seed 1 side A took 4 messages and 15 stream beats while it trained, and they arrived
+   * - ``train_timeout_bounds``
+     - side A comes up alone with ``TRAIN_TIMEOUT`` 0 (still in TRAIN after
+       30,000 cycles), 1 and 2,000 (DOWN no earlier than the timeout and
+       within two marker periods after it). A timed-out bring-up sets
+       ``IRQ_STATUS.TRAIN_TIMEOUT`` and leaves ``LINK_DOWN`` clear. Then both
+       sides come up and carry traffic
+     - passes on seeds 1 and 2, DOWN 17 cycles after the link-up request with ``TRAIN_TIMEOUT`` 1 and 2,008 with 2,000
+   * - ``marker_err_limit``
+     - ``MARKER_INTERVAL`` 16, ``MARKER_ERR_LIMIT`` L of 1 to 4, idle link.
+       One bit of the check byte flipped in exactly L marker words, spaced
+       three marker periods apart, on a lane in use each way must count L in
+       ``LANE_MARKER_ERR`` and leave every lane good with no recovery. Then
+       2L + 2 failures in a row on spare lane 17, not in use, must clear its
+       ``LANE_GOOD`` bit on both sides with no recovery, and the link must
+       carry traffic
+     - passes on seeds 1 and 2
+   * - ``csr_back_to_back``
+     - 40 bursts of 2 to 12 APB accesses per side with ``PSEL`` held high
+       from each access phase to the next setup phase, a quarter of the
+       writes with random strobes: ID, an unmapped address (PSLVERR, reads
+       zero), counters, read-write registers and parser table words, each
+       read checked against a shadow of the writes before it. First with the
+       link DOWN, then ACTIVE under reads both ways, where parser table
+       writes must get PSLVERR, only registers that leave the link alone are
+       written, and the link must stay ACTIVE
+     - passes on seeds 1 and 2
+   * - ``latency_stream_second_slot``
+     - idle link, FEC on, 16 lanes, a beat every second or fourth cycle. A
+       message or an AR and 0 to 3 cycles later a 16-byte packet, behind two
+       AW records that hold the lanes unit, until eight full-control chunks
+       have shared a flit behind the other slot. Reports the cycles from the
+       last lane word of that flit on the PHY to ``m_axis_tvalid``, with no
+       target, since the latency target covers a lone transfer only
+     - passes on seeds 1 and 2, 9 cycles for each of the 8 chunks (7 for the slot ahead of it)
 
 The status column gives the result of the last run of each test. The gate
 (``make test``) runs every top-level test once, on its first listed seed, and
