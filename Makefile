@@ -18,9 +18,24 @@ UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 VL_COMMON := -Wall --top-module ura_top rtl/lint.vlt -f $(RTL_F)
 OUTPUT_SPLIT ?= 20000
 OUTPUT_SPLIT_CFUNCS ?= 2000
-VL_BASE := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
+VL_FLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
 	--output-split $(OUTPUT_SPLIT) --output-split-cfuncs $(OUTPUT_SPLIT_CFUNCS) -Wno-fatal \
 	-CFLAGS "-std=c++17"
+VL_BASE := $(VL_FLAGS) -j $(JOBS)
+
+# The simulation builds compile under the jobserver of the make that started
+# them, so several builds and the test runs share $(JOBS) slots. Verilator
+# passes no -j of its own to that make, and the + on its line hands it the
+# jobserver. The C++ is joined into twice as many files as there are slots.
+# On 8 slots that leaves the file of the csr_counters test, a fifth of the
+# compile time of a top-level build, nearly alone in its group, so it ends
+# the build no later than it must.
+OUTPUT_GROUPS ?= $(shell echo $$((2 * $(JOBS))))
+VL_SIM := $(VL_FLAGS) --verilate-jobs $(JOBS) --output-groups $(OUTPUT_GROUPS)
+
+# A build of one testbench starts a jobserver of $(JOBS) slots, or joins the
+# one it runs under (the mutant runs share one)
+JOBS_FLAG = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 # C++ optimisation. Verilator puts the code that runs once (constructors and
 # the time-zero settle of the whole design, a fifth of a top-level build) in
@@ -68,7 +83,7 @@ MACRO_BUILD := +define+URA_SRAM_MACROS -f $(MACRO_F)
 define TB_BUILD
 $(BUILD)/$(1)/Vtb_top: $(TB_DEPS) $(if $(findstring TESTS,$(3)),$(SEQ_LIST))
 	mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(2)) $(3) --Mdir $(BUILD)/$(1) --top-module tb_top -o Vtb_top \
+	+$(VERILATOR) $(VL_SIM) $(call opt_flags,$(2)) $(3) --Mdir $(BUILD)/$(1) --top-module tb_top -o Vtb_top \
 		-f $(RTL_F) -f $(TB_F) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; exit 1)
 endef
 
@@ -92,19 +107,26 @@ endif
 FORMAT_DIR := $(if $(filter dense,$(FORMAT)),tb_dense,$(if $(filter seq,$(FORMAT)),tb_seq,tb))
 TB_DIR := $(FORMAT_DIR)$(if $(and $(FORMAT),$(filter $(TEST),$(FORMAT_TESTS))),_gate)
 
-test-one: $(BUILD)/$(TB_DIR)/Vtb_top
+test-one:
+	$(MAKE) $(JOBS_FLAG) $(BUILD)/$(TB_DIR)/Vtb_top
 	$(BUILD)/$(TB_DIR)/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-gate: $(BUILD)/tb/Vtb_top $(BUILD)/tb_dense_gate/Vtb_top $(BUILD)/tb_seq_gate/Vtb_top units
-	$(PYTHON) dv/run_regress.py --build $(BUILD) --one-seed --unit-seeds 1 --units "$(UNITS)" \
+# run_regress.py builds every testbench of a run list through REGRESS_MAKE,
+# all at once, and starts the runs of each as soon as it is built. Builds and
+# runs share $(JOBS) slots.
+REGRESS_MAKE = $(MAKE) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS)
+REGRESS = $(PYTHON) dv/run_regress.py --build $(BUILD) --jobs $(JOBS) --make "$(REGRESS_MAKE)"
+
+gate:
+	$(REGRESS) --one-seed --unit-seeds 1 --units "$(UNITS)" \
 		--bin $(BUILD)/tb/Vtb_top --list dv/tests/regress.list \
 		--dense-bin $(BUILD)/tb_dense_gate/Vtb_top --dense-list $(SEQ_LIST) \
 		--seq-bin $(BUILD)/tb_seq_gate/Vtb_top --seq-list $(SEQ_LIST)
 
 # The whole regression, every listed seed on the three full builds; run before
 # landing, outside CI
-regress: $(BUILD)/tb/Vtb_top $(BUILD)/tb_dense/Vtb_top $(BUILD)/tb_seq/Vtb_top units
-	$(PYTHON) dv/run_regress.py --build $(BUILD) --units "$(UNITS)" \
+regress:
+	$(REGRESS) --units "$(UNITS)" \
 		--bin $(BUILD)/tb/Vtb_top --list dv/tests/regress.list \
 		--dense-bin $(BUILD)/tb_dense/Vtb_top \
 		--seq-bin $(BUILD)/tb_seq/Vtb_top --seq-list $(SEQ_LIST)
@@ -116,24 +138,25 @@ cov-units: $(addprefix cov-unit-build-,$(UNITS))
 
 unit-build-%:
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(UNIT_OPT_CFLAGS)) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
+	+$(VERILATOR) $(VL_SIM) $(call opt_flags,$(UNIT_OPT_CFLAGS)) --Mdir $(BUILD)/unit/$* --top-module tb_$* -o Vtb_$* \
 		-f dv/unit/$*/tb.f > $(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 
 cov-unit-build-%:
 	mkdir -p $(BUILD)/cov/unit/$*
-	$(VERILATOR) $(VL_BASE) $(call opt_flags,$(UNIT_OPT_CFLAGS)) $(VL_COV) --Mdir $(BUILD)/cov/unit/$* --top-module tb_$* \
+	+$(VERILATOR) $(VL_SIM) $(call opt_flags,$(UNIT_OPT_CFLAGS)) $(VL_COV) --Mdir $(BUILD)/cov/unit/$* --top-module tb_$* \
 		-o Vtb_$* -f dv/unit/$*/tb.f > $(BUILD)/cov/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/cov/unit/$*/build.log; exit 1)
 
-unit: unit-build-$(UNIT)
+unit:
+	$(MAKE) $(JOBS_FLAG) unit-build-$(UNIT)
 	$(BUILD)/unit/$(UNIT)/Vtb_$(UNIT) +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Coverage: its own instrumented builds run every unit testbench and every
 # default-build test once, then the data is merged and checked
 COV_DIR := $(BUILD)/coverage
 
-coverage: $(BUILD)/cov/tb/Vtb_top cov-units
-	$(PYTHON) dv/run_regress.py --build $(BUILD) --logs $(BUILD)/cov/logs --no-field-checks \
-		--one-seed --unit-seeds 1 --units "$(UNITS)" --unit-bin-dir $(BUILD)/cov/unit \
+coverage:
+	$(REGRESS) --logs $(BUILD)/cov/logs --no-field-checks \
+		--one-seed --unit-seeds 1 --units "$(UNITS)" --unit-bin-dir $(BUILD)/cov/unit --unit-target 'cov-unit-build-{}' \
 		--bin $(BUILD)/cov/tb/Vtb_top --list dv/tests/regress.list --coverage $(COV_DIR)/data
 	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/data --out $(COV_DIR) \
 		--exclusions dv/coverage/exclusions.txt --cover-list dv/coverage/cover_points.txt --target 90

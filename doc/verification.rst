@@ -1418,6 +1418,14 @@ optionally the build ``default``, ``dense`` or ``seq``, a quoted signature
 that its failure line must match, and the reason), so the regression reports
 it as known without failing.
 
+The gate, ``make regress`` and ``make coverage`` hand their testbench builds
+to ``dv/run_regress.py``, which starts them all at once and starts the runs of
+each testbench as soon as it is built. Builds and runs share ``JOBS`` slots
+(``nproc`` by default) through make's jobserver, where a C++ compile, a
+Verilator run and a test each hold one slot. A build that fails is reported
+with its log, and each of its runs is reported as a failure without being
+run.
+
 Formal proofs of retry and credits
 ----------------------------------
 

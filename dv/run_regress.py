@@ -1,12 +1,16 @@
 #!/usr/bin/env python3
-"""Runs the unit testbenches, the field checks and the top-level test lists."""
+"""Builds the testbenches, then runs the unit testbenches, the field checks and the top-level test lists."""
 import argparse
-import concurrent.futures
+import heapq
 import os
 import re
+import shlex
 import subprocess
 import sys
+import threading
 import time
+
+from jobslots import Slots
 
 PASS_RE = re.compile(r"^(PASS|TEST \S+ SEED \d+ PASSED)")
 FAIL_RE = re.compile(r"^(FAIL|TEST \S+ SEED \d+ FAILED)")
@@ -22,14 +26,17 @@ def cpu_count():
         return os.cpu_count() or 1
 
 
-def run(name, cmd, log_dir, timeout):
-    """Runs one job with its output in its own log and returns its verdict, times and metrics."""
+def run(name, cmd, log_dir, timeout, pass_fds=(), build=False):
+    """Runs one job with its output in its own log and returns its verdict, times and metrics.
+
+    A run passes with a zero exit code, a PASS line and no FAIL line, a build with a zero exit code.
+    """
     log_path = os.path.join(log_dir, re.sub(r"[^\w.-]", "_", name) + ".log")
     start = time.monotonic()
     timed_out = False
     with open(log_path, "w") as log:
         try:
-            proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT)
+            proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, pass_fds=pass_fds)
         except OSError as error:
             log.write(f"cannot start: {error}\n")
             return name, False, f"cannot start: {error}", [], log_path, 0.0, 0.0
@@ -38,7 +45,7 @@ def run(name, cmd, log_dir, timeout):
             pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
             if pid:
                 break
-            if time.monotonic() - start > timeout:
+            if timeout and time.monotonic() - start > timeout:
                 proc.kill()
                 pid, status, usage = os.wait4(proc.pid, 0)
                 timed_out = True
@@ -53,8 +60,8 @@ def run(name, cmd, log_dir, timeout):
         with open(log_path, "a") as log:
             log.write(f"\nwall-clock time-out after {timeout} s\n")
     code = proc.returncode
-    passed = (not timed_out and code == 0 and any(PASS_RE.match(l) for l in lines)
-              and not any(FAIL_RE.match(l) for l in lines))
+    passed = (not timed_out and code == 0
+              and (build or (any(PASS_RE.match(l) for l in lines) and not any(FAIL_RE.match(l) for l in lines))))
     # The failure line that a known issue's signature is matched against
     if timed_out:
         reason = f"wall-clock time-out after {timeout} s"
@@ -62,7 +69,7 @@ def run(name, cmd, log_dir, timeout):
         reason = next((l for l in lines if FAIL_RE.match(l)), None)
         if reason is None:
             last = next((l for l in reversed(lines) if l.strip()), "no output")
-            reason = f"{last} (exit {code})" if code != 0 else f"no PASS line: {last}"
+            reason = f"{last} (exit {code})" if code != 0 or build else f"no PASS line: {last}"
     metrics = [m.groups() for m in (METRIC_RE.match(l) for l in lines) if m]
     return name, passed, reason.strip(), metrics, log_path, wall, cpu
 
@@ -110,6 +117,10 @@ def main():
                         help="folder for the coverage data, one file per run of an instrumented testbench")
     parser.add_argument("--jobs", type=int, default=cpu_count())
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one run in seconds")
+    parser.add_argument("--make", default="",
+                        help="make command that builds each testbench, given the binary as its target")
+    parser.add_argument("--unit-target", default="unit-build-{}",
+                        help="make target of a unit testbench, {} standing for the unit")
     args = parser.parse_args()
 
     known = read_known(args.known)
@@ -129,7 +140,16 @@ def main():
     log_dir = args.logs or os.path.join(args.build, "logs")
     os.makedirs(log_dir, exist_ok=True)
 
-    # Top-level runs first, so the long ones start early and the short unit runs fill the end
+    # Each testbench is built from here when --make is given, and its runs start as soon as it is
+    # built
+    builds = {}
+
+    def needs(binary, target):
+        if args.make and binary not in builds:
+            builds[binary] = (f"build {os.path.relpath(binary, args.build)}",
+                              shlex.split(args.make) + [target])
+        return binary
+
     jobs = []
     lists = []
     if args.bin:
@@ -143,6 +163,7 @@ def main():
     for list_path, label, binary in lists:
         if not list_path:
             sys.exit(f"no test list for the{label or ' default'} build")
+        needs(binary, binary)
         seen = set()
         for line in open(list_path):
             fields = line.split("#")[0].split()
@@ -156,18 +177,18 @@ def main():
             seen.add(test)
             jobs.append((f"{test} {seed}{label}", [binary, f"+TEST={test}", f"+SEED={seed}",
                                                    f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-                         + coverage_file(f"{test} {seed}{label}")))
+                         + coverage_file(f"{test} {seed}{label}"), binary))
     unit_dir = args.unit_bin_dir or os.path.join(args.build, "unit")
     for unit in args.units.split():
-        binary = os.path.join(unit_dir, unit, "Vtb_" + unit)
+        binary = needs(os.path.join(unit_dir, unit, "Vtb_" + unit), args.unit_target.format(unit))
         for seed in args.unit_seeds.split():
             jobs.append((f"unit_{unit} {seed}", [binary, f"+SEED={seed}", f"+verilator+seed+{seed}",
                                                   "+verilator+rand+reset+2"]
-                         + coverage_file(f"unit_{unit} {seed}")))
+                         + coverage_file(f"unit_{unit} {seed}"), binary))
     if not args.no_field_checks and os.path.isdir("dv/py"):
         for script in sorted(os.listdir("dv/py")):
             if script.startswith("check_") and script.endswith(".py"):
-                jobs.append((f"py_{script[:-3]} 0", [sys.executable, os.path.join("dv/py", script)]))
+                jobs.append((f"py_{script[:-3]} 0", [sys.executable, os.path.join("dv/py", script)], None))
     if not jobs:
         sys.exit("nothing to run")
 
@@ -176,33 +197,97 @@ def main():
         build = rest[0] if rest else "default"
         return known.get((test, seed, build), []) + known.get((test, "*", build), [])
 
-    print(f"{len(jobs)} runs on {args.jobs} workers, wall-clock limit {args.timeout} s each", flush=True)
+    slots = Slots(args.jobs)
+    print(f"{len(builds)} builds and {len(jobs)} runs in {slots.source}, "
+          f"wall-clock limit {args.timeout} s a run", flush=True)
+
+    # Builds first, in the order of the lists, then the runs in list order
+    ready = []
+    waiting = {}
+    for rank, (binary, (name, command)) in enumerate(builds.items()):
+        heapq.heappush(ready, ((0, rank), (name, command, binary, True)))
+    for rank, (name, command, binary) in enumerate(jobs):
+        entry = ((1, rank), (name, command, None, False))
+        if binary in builds:
+            waiting.setdefault(binary, []).append(entry)
+        else:
+            heapq.heappush(ready, entry)
+    left = len(builds) + len(jobs)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run, job[0], job[1], log_dir, args.timeout) for job in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, passed, reason, metrics, log_path, wall, cpu = future.result()
-            listed = signatures(name)
-            if passed:
-                tag = "FIXED" if listed else "PASS"
-            elif any(p.search(reason) for p in listed):
-                tag = "KNOWN"
-            else:
-                tag = "FAIL"
-            results.append((name, tag, reason, wall, cpu))
-            note = ""
-            if tag in ("FAIL", "KNOWN"):
-                note = f"  ({reason[:160]})"
-            if tag == "FAIL" and listed:
-                note += "  listed in the known issues with another failure"
+    build_results = []
+    state = threading.Condition()
+    output = threading.Lock()
+
+    def report(name, tag, reason, wall, metrics=()):
+        note = f"  ({reason[:160]})" if tag in ("FAIL", "KNOWN") else ""
+        if tag == "FAIL" and signatures(name) and not name.startswith("build "):
+            note += "  listed in the known issues with another failure"
+        with output:
             print(f"{tag:6} {name}  {wall:.1f} s{note}", flush=True)
             for metric in metrics:
-                print(f"       METRIC {' '.join(x for x in metric if x)}")
+                print(f"       METRIC {' '.join(x for x in metric if x)}", flush=True)
 
+    def work(job, slot):
+        nonlocal left
+        name, command, binary, is_build = job
+        log_path = ""
+        try:
+            name, passed, reason, metrics, log_path, wall, cpu = run(
+                name, command, log_dir, 0 if is_build else args.timeout,
+                slots.pass_fds if is_build else (), is_build)
+        except Exception as error:
+            passed, reason, metrics, wall, cpu = False, f"cannot run: {error}", [], 0.0, 0.0
+        finally:
+            slots.give(slot)
+        if is_build:
+            report(name, "BUILT" if passed else "FAIL", f"{reason}, log {log_path}", wall)
+            with state:
+                build_results.append((name, passed, wall, cpu))
+                for entry in waiting.pop(binary, []):
+                    if passed:
+                        heapq.heappush(ready, entry)
+                    else:
+                        failed = entry[1][0]
+                        results.append((failed, "FAIL", f"not run, {name} failed", 0.0, 0.0))
+                        report(failed, "FAIL", f"not run, {name} failed", 0.0)
+                        left -= 1
+                left -= 1
+                state.notify_all()
+            return
+        listed = signatures(name)
+        if passed:
+            tag = "FIXED" if listed else "PASS"
+        elif any(p.search(reason) for p in listed):
+            tag = "KNOWN"
+        else:
+            tag = "FAIL"
+        report(name, tag, reason, wall, metrics)
+        with state:
+            results.append((name, tag, reason, wall, cpu))
+            left -= 1
+            state.notify_all()
+
+    # Only this loop takes jobs off the ready heap, so one is there once a slot is won
+    while True:
+        with state:
+            while not ready and left:
+                state.wait()
+            if not left:
+                break
+        slot = slots.take()
+        with state:
+            job = heapq.heappop(ready)[1]
+        threading.Thread(target=work, args=(job, slot), daemon=True).start()
+
+    if build_results:
+        print("builds (wall and CPU seconds):")
+        for name, _, wall, cpu in build_results:
+            print(f"  {name:40} {wall:8.1f} {cpu:8.1f}")
     print("slowest runs (wall and CPU seconds, share of the wall-clock limit):")
     for name, _, _, wall, cpu in sorted(results, key=lambda r: -r[3])[:10]:
         print(f"  {name:40} {wall:8.1f} {cpu:8.1f}  {100 * wall / args.timeout:5.1f}%")
-    print(f"CPU time of all runs {sum(r[4] for r in results):.0f} s")
+    print(f"CPU time of all runs {sum(r[4] for r in results):.0f} s"
+          + (f", of all builds {sum(b[3] for b in build_results):.0f} s" if build_results else ""))
 
     counts = {tag: sum(1 for r in results if r[1] == tag) for tag in ("PASS", "KNOWN", "FIXED", "FAIL")}
     if counts["KNOWN"]:
@@ -210,8 +295,10 @@ def main():
     if counts["FIXED"]:
         print(f"{counts['FIXED']} listed in {args.known} now pass and can leave the list: "
               + ", ".join(r[0] for r in results if r[1] == "FIXED"))
-    print(f"{counts['PASS'] + counts['FIXED']} passed, {counts['FAIL']} failed")
-    sys.exit(1 if counts["FAIL"] else 0)
+    broken = sum(1 for b in build_results if not b[1])
+    print(f"{counts['PASS'] + counts['FIXED']} passed, {counts['FAIL']} failed"
+          + (f", {broken} builds failed" if broken else ""))
+    sys.exit(1 if counts["FAIL"] or broken else 0)
 
 
 if __name__ == "__main__":
