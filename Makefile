@@ -53,15 +53,27 @@ VL_COV := --coverage-line --coverage-user dv/tb/coverage.vlt
 FORMAT_TESTS := $(sort $(shell sed 's/\#.*//' dv/tests/regress_seq.list | awk 'NF { print $$1 }'))
 SEQ_LIST := dv/tests/regress_seq.list
 
-.PHONY: all lint elab test test-one gate regress units cov-units unit coverage formal synth pnr gls gls-x model mutants mutants-draw clean
+.PHONY: all lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros elab test test-one gate regress units cov-units unit coverage formal synth pnr gls gls-x model mutants mutants-draw clean
 
 all: lint test elab
 
-# Lint: Verilator -Wall and slang on the behavioural and the macro build
+# Lint: Verilator -Wall and slang on the behavioural and the macro build, the
+# four at once
+LINTS := lint-verilator lint-verilator-macros lint-slang lint-slang-macros
+
 lint:
+	$(MAKE) -j$(JOBS) --output-sync=target $(LINTS)
+
+lint-verilator:
 	$(VERILATOR) --lint-only $(VL_COMMON)
+
+lint-verilator-macros:
 	$(VERILATOR) --lint-only $(VL_COMMON) +define+URA_SRAM_MACROS -f $(MACRO_F)
+
+lint-slang:
 	$(SLANG) --top ura_top -f $(RTL_F)
+
+lint-slang-macros:
 	$(SLANG) --top ura_top -D URA_SRAM_MACROS -f $(RTL_F) -f $(MACRO_F)
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
