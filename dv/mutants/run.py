@@ -5,13 +5,16 @@ A mutant is killed when its test fails (a cycle watchdog counts); a build error 
 time-out is no kill. Only units listed in dv/mutants/ci_units.txt run unless --all is given.
 """
 import argparse
-import concurrent.futures
 import os
 import shutil
 import subprocess
 import sys
+import threading
 
 from apply import mutate
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from jobslots import Slots  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 CI_UNITS = "dv/mutants/ci_units.txt"
@@ -27,9 +30,8 @@ def cpu_count():
         return os.cpu_count() or 1
 
 
-# Two build jobs per mutant, and as many mutants at once as that leaves cores for
-BUILD_JOBS = min(2, cpu_count())
-WORKERS = max(1, cpu_count() // BUILD_JOBS)
+# Each build joins C++ into files for two compile jobs; the jobs come from the shared jobserver
+BUILD_JOBS = 2
 
 
 def test_command(test, build):
@@ -48,7 +50,7 @@ def test_command(test, build):
     raise ValueError(f"unknown test {test}")
 
 
-def run_one(row, root):
+def run_one(row, root, slots):
     ident, unit, path, line, _, old, new, test = row
     copy = os.path.join(root, ident)
     shutil.rmtree(copy, ignore_errors=True)
@@ -67,8 +69,8 @@ def run_one(row, root):
         return ident, "no test", test
     command, binary = test_command(test, "build/mut")
     try:
-        proc = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, errors="replace", timeout=TIMEOUT_S)
+        proc = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, errors="replace", timeout=TIMEOUT_S, pass_fds=slots.pass_fds)
     except subprocess.TimeoutExpired:
         return ident, "time-out (no kill)", test
     open(os.path.join(copy, "run.log"), "w").write(proc.stdout)
@@ -85,6 +87,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--all", action="store_true")
     parser.add_argument("--ids", default="", help="run only these mutant ids")
+    parser.add_argument("--jobs", type=int, default=cpu_count(), help="slots shared by the builds and runs")
     args = parser.parse_args()
 
     rows = [l.rstrip("\n").split("\t") for l in open(TABLE).readlines()[1:] if l.strip()]
@@ -106,11 +109,31 @@ def main():
         chosen = [r for r in chosen if r[0] in args.ids.split(",")]
     root = os.path.abspath(args.build)
     os.makedirs(root, exist_ok=True)
+
+    # Every mutant's make joins one jobserver of --jobs slots, so the builds and runs of several
+    # mutants keep every core busy without holding more slots than there are
+    slots = Slots(args.jobs)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=WORKERS) as pool:
-        for ident, status, test in pool.map(lambda r: run_one(r, root), chosen):
+    output = threading.Lock()
+
+    def work(row, slot):
+        try:
+            ident, status, test = run_one(row, root, slots)
+        except Exception as error:
+            ident, status, test = row[0], f"error ({error})", row[7]
+        finally:
+            slots.give(slot)
+        with output:
             results.append((ident, status))
             print(f"{ident:5} {status:22} {test}", flush=True)
+
+    threads = []
+    for row in chosen:
+        slot = slots.take()
+        threads.append(threading.Thread(target=work, args=(row, slot)))
+        threads[-1].start()
+    for thread in threads:
+        thread.join()
     bad = [i for i, s in results if s != "killed" and i not in waived]
     killed = sum(1 for _, s in results if s == "killed") + len(equivalent)
     print(f"{killed} passed, {len(bad)} failed")
