@@ -850,7 +850,7 @@ with its status, mode, depth, engine, wall time and CPU time (the time of the
 ``sby`` process and every solver below it), then the totals. It fails unless every task ends in PASS with a zero
 return code. A missing ``sby`` or ``yosys``, an ``sby`` error or crash, a
 missing status file, a time-out (one hour per task) and an UNKNOWN status all
-count as failures. CI runs ``make formal`` after the tests.
+count as failures. CI runs ``make formal`` after the tests, beside ``make mutants``.
 
 Yosys reads the harnesses with ``read_slang``, which takes immediate
 assertions and a clocked ``assert property`` of one expression only. The
