@@ -866,7 +866,7 @@ with its status, mode, depth, engine, wall time and CPU time (the time of the
 ``sby`` process and every solver below it), then the totals. It fails unless every task ends in PASS with a zero
 return code. A missing ``sby`` or ``yosys``, an ``sby`` error or crash, a
 missing status file, a time-out (one hour per task) and an UNKNOWN status all
-count as failures. CI runs ``make formal`` after the tests.
+count as failures. CI runs ``make formal`` after the tests, beside ``make mutants``.
 
 Yosys reads the harnesses with ``read_slang``, which takes immediate
 assertions and a clocked ``assert property`` of one expression only. The
@@ -1554,6 +1554,14 @@ line in ``dv/tests/known_issues.list`` (the test name, the seed or ``*``,
 optionally the build ``default``, ``dense`` or ``seq``, a quoted signature
 that its failure line must match, and the reason), so the regression reports
 it as known without failing.
+
+The gate, ``make regress`` and ``make coverage`` hand their testbench builds
+to ``dv/run_regress.py``, which starts them all at once and starts the runs of
+each testbench as soon as it is built. Builds and runs share ``JOBS`` slots
+(``nproc`` by default) through make's jobserver, where a C++ compile, a
+Verilator run and a test each hold one slot. A build that fails is reported
+with its log, and each of its runs is reported as a failure without being
+run.
 
 Formal proofs of retry and credits
 ----------------------------------
