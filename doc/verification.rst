@@ -1561,7 +1561,10 @@ each testbench as soon as it is built. Builds and runs share ``JOBS`` slots
 (``nproc`` by default) through make's jobserver, where a C++ compile, a
 Verilator run and a test each hold one slot. A build that fails is reported
 with its log, and each of its runs is reported as a failure without being
-run.
+run. A run may take 600 s of CPU time (``--timeout``), and a wall-clock
+backstop of four times that ends a run that stops using the CPU. The limit is
+on CPU time because a loaded machine stretched the longest run past an older
+600 s wall-clock limit. Either time-out fails the run.
 
 Formal proofs of retry and credits
 ----------------------------------

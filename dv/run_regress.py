@@ -5,6 +5,7 @@ import heapq
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -26,14 +27,27 @@ def cpu_count():
         return os.cpu_count() or 1
 
 
+WALL_FACTOR = 4
+
+
+def time_out_reason(wall_clock, timeout):
+    if wall_clock:
+        return f"wall-clock time-out after {WALL_FACTOR * timeout} s"
+    return f"CPU time-out after {timeout} s"
+
+
 def run(name, cmd, log_dir, timeout, pass_fds=(), build=False):
     """Runs one job with its output in its own log and returns its verdict, times and metrics.
 
     A run passes with a zero exit code, a PASS line and no FAIL line, a build with a zero exit code.
+    A run's limit is CPU time, so that a loaded machine does not fail it; a wall-clock limit of four
+    times as long still ends a run that sleeps.
     """
     log_path = os.path.join(log_dir, re.sub(r"[^\w.-]", "_", name) + ".log")
     start = time.monotonic()
     timed_out = False
+    if timeout:
+        cmd = ["prlimit", f"--cpu={timeout}:{timeout + 5}", "--"] + list(cmd)
     with open(log_path, "w") as log:
         try:
             proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, pass_fds=pass_fds)
@@ -45,7 +59,7 @@ def run(name, cmd, log_dir, timeout, pass_fds=(), build=False):
             pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
             if pid:
                 break
-            if timeout and time.monotonic() - start > timeout:
+            if timeout and time.monotonic() - start > WALL_FACTOR * timeout:
                 proc.kill()
                 pid, status, usage = os.wait4(proc.pid, 0)
                 timed_out = True
@@ -56,15 +70,16 @@ def run(name, cmd, log_dir, timeout, pass_fds=(), build=False):
     cpu = usage.ru_utime + usage.ru_stime
     with open(log_path, errors="replace") as log:
         lines = [l.rstrip("\n") for l in log]
-    if timed_out:
-        with open(log_path, "a") as log:
-            log.write(f"\nwall-clock time-out after {timeout} s\n")
     code = proc.returncode
-    passed = (not timed_out and code == 0
+    cpu_out = bool(timeout) and code in (-signal.SIGXCPU, -signal.SIGKILL) and not timed_out
+    if timed_out or cpu_out:
+        with open(log_path, "a") as log:
+            log.write(f"\n{time_out_reason(timed_out, timeout)}\n")
+    passed = (not timed_out and not cpu_out and code == 0
               and (build or (any(PASS_RE.match(l) for l in lines) and not any(FAIL_RE.match(l) for l in lines))))
     # The failure line that a known issue's signature is matched against
-    if timed_out:
-        reason = f"wall-clock time-out after {timeout} s"
+    if timed_out or cpu_out:
+        reason = time_out_reason(timed_out, timeout)
     else:
         reason = next((l for l in lines if FAIL_RE.match(l)), None)
         if reason is None:
@@ -116,7 +131,7 @@ def main():
     parser.add_argument("--coverage", default="",
                         help="folder for the coverage data, one file per run of an instrumented testbench")
     parser.add_argument("--jobs", type=int, default=cpu_count())
-    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one run in seconds")
+    parser.add_argument("--timeout", type=int, default=600, help="CPU-time limit of one run in seconds")
     parser.add_argument("--make", default="",
                         help="make command that builds each testbench, given the binary as its target")
     parser.add_argument("--unit-target", default="unit-build-{}",
@@ -199,7 +214,7 @@ def main():
 
     slots = Slots(args.jobs)
     print(f"{len(builds)} builds and {len(jobs)} runs in {slots.source}, "
-          f"wall-clock limit {args.timeout} s a run", flush=True)
+          f"CPU-time limit {args.timeout} s a run", flush=True)
 
     # Builds first, in the order of the lists, then the runs in list order
     ready = []
@@ -283,9 +298,9 @@ def main():
         print("builds (wall and CPU seconds):")
         for name, _, wall, cpu in build_results:
             print(f"  {name:40} {wall:8.1f} {cpu:8.1f}")
-    print("slowest runs (wall and CPU seconds, share of the wall-clock limit):")
-    for name, _, _, wall, cpu in sorted(results, key=lambda r: -r[3])[:10]:
-        print(f"  {name:40} {wall:8.1f} {cpu:8.1f}  {100 * wall / args.timeout:5.1f}%")
+    print("slowest runs (wall and CPU seconds, share of the CPU-time limit):")
+    for name, _, _, wall, cpu in sorted(results, key=lambda r: -r[4])[:10]:
+        print(f"  {name:40} {wall:8.1f} {cpu:8.1f}  {100 * cpu / args.timeout:5.1f}%")
     print(f"CPU time of all runs {sum(r[4] for r in results):.0f} s"
           + (f", of all builds {sum(b[3] for b in build_results):.0f} s" if build_results else ""))
 

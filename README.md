@@ -229,10 +229,11 @@ Known weaknesses:
   (design review row 44), and no synthesis or layout has timed that yet.
 - Stream packets of 256 bytes reach about 94% of payload capacity (the
   target applies from 1 KB).
-- `ber_marker_window` is the longest gate run, about 180 s of CPU time
-  against the 600 s wall-clock limit. On a machine loaded with three
-  testbench builds it hit that limit in `make regress` and passed when run
-  again alone.
+- `ber_marker_window` is the longest gate run, about 180 s of CPU time.
+  The regression's limit of a run is now 600 s of CPU time (with a
+  wall-clock backstop four times as long), because under the old 600 s
+  wall-clock limit that test timed out twice in `make regress` on a loaded
+  machine and passed when run again alone.
 
 `dv/tests/known_issues.list` is empty: every test of the gate passes. A test
 listed there is reported as KNOWN only when it fails with its listed failure
