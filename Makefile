@@ -173,6 +173,25 @@ GLS_VL_CELLS := $(BUILD)/gls/sg13g2_stdcell_verilator.v
 $(GLS_VL_CELLS): $(GLS_CELLS)
 	awk '/^module sg13g2_dfrbpq?_[12] / { skip = 1 } !skip { print } /^endmodule/ { skip = 0 }' $< > $@
 
+# Verilator inlines cell instances in a time that grows much faster than their
+# number, so Yosys replaces the cells of a unit netlist by their functions
+# first. It reads the PDK models of the gates and the flop models above. It
+# cannot read the UDP tables of the muxes, so their functions come from the
+# Liberty file. Any other cell, and the SRAM macros, stay instances.
+GLS_LIBERTY := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+GLS_SRAM_LIBERTY := $(foreach macro,$(basename $(notdir $(shell cat $(MACRO_F)))), \
+	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(macro)_typ_1p20V_25C.lib)
+GLS_YS_CELLS := $(BUILD)/gls/sg13g2_stdcell_yosys.v
+
+$(GLS_YS_CELLS): $(GLS_VL_CELLS)
+	awk '/^module / { text = ""; udp = 0 } { text = text $$0 "\n" } /ihp_/ { udp = 1 } \
+		/^endmodule/ { if (!udp) printf "%s", text }' $< > $@.gates
+	muxes=$$(awk '/^module / { name = $$2; mux = 0; state = 0 } /ihp_mux/ { mux = 1 } \
+		/ihp_(dff|latch)/ { state = 1 } /^endmodule/ { if (mux && !state) printf "%s ", name }' $<); \
+		test -n "$$muxes" && $(YOSYS) -q -p "read_liberty -ignore_miss_func $(GLS_LIBERTY); \
+		select $$muxes; write_verilog -noattr -selected $@.muxes"
+	cat $@.gates $@.muxes > $@
+
 # Both adapters of the top-level testbench run as netlists. The testbench
 # reads only the packages of the RTL, the checkers bound into the RTL and the
 # cover module, which reads RTL signals, are left out, and the FORMAT
@@ -210,8 +229,13 @@ $(GLS_SPLIT)/ura_top.v: $(GLS_NETLIST)
 $(addprefix $(GLS_SPLIT)/,$(addsuffix .v,$(GLS_KEEP))): $(GLS_SPLIT)/ura_top.v
 
 define GLS_LIB
-$(GLS_LIB_DIR)/$(1)/lib$(1).a: $(call gls_source,$(1)) $(GLS_VL_CELLS) $(GLS_FLOPS)
+$(GLS_LIB_DIR)/$(1)/$(1)_gates.v: $(call gls_source,$(1)) $(GLS_YS_CELLS) $(GLS_FLOPS)
 	mkdir -p $$(dir $$@)
+	$(YOSYS) -q -l $$(dir $$@)/gates.log -p "read_verilog $(GLS_YS_CELLS) $(GLS_FLOPS); \
+		read_liberty -lib -nooverwrite $(GLS_LIBERTY) $(GLS_SRAM_LIBERTY); read_verilog -noautowire $$<; \
+		hierarchy -check -top $(1); proc; flatten -noscopeinfo; opt_clean -purge; write_verilog -noattr $$@"
+
+$(GLS_LIB_DIR)/$(1)/lib$(1).a: $(GLS_LIB_DIR)/$(1)/$(1)_gates.v $(GLS_VL_CELLS) $(GLS_FLOPS)
 	$(VERILATOR) $(GLS_VL_LIB) --lib-create $(1) --top-module $(1) --Mdir $$(dir $$@) -f $(MACRO_F) \
 		$(GLS_VL_CELLS) $(GLS_FLOPS) $(CELL_V)/sg13g2_udp.v $$< > $$(dir $$@)/build.log 2>&1 || (tail -40 $$(dir $$@)/build.log; exit 1)
 endef
