@@ -200,8 +200,8 @@ $(GLS_YS_CELLS): $(GLS_VL_CELLS)
 # each from its own make -C syn netlist TOP=<unit>, and the rest of both
 # adapters is RTL without their checkers.
 #
-# Every unit netlist is verilated on its own into a library, which both
-# adapters share and later builds reuse. Verilator's hierarchical mode would
+# Every unit netlist, its cells mapped as above, is verilated on its own into
+# a library, which both adapters share and later builds reuse. Verilator's hierarchical mode would
 # do the same, but its first pass reads the whole design and held 8 GB on the
 # seven unit netlists. The ura_top netlist is split into one file per module.
 GLS_UNIT ?=

@@ -860,45 +860,101 @@ a test of the dense or sequenced format does not apply.
 Building a netlist model
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit netlist is verilated on its own into a library (``--lib-create``) in
-``build/gls/unit/<unit>``, or in ``build/gls/top_lib/<unit>`` for the units of
-the ``ura_top`` netlist, which is first split into one file per module. Both
-adapters share the library, and every later build that lists the unit reuses
-it. The testbench build reads only a small wrapper per unit. The C++ of the
-netlists and the testbench is compiled at ``-O0`` (``GLS_OPT_CFLAGS``),
-because a gate-level test runs for microseconds and the compile dominates.
+Each unit netlist is turned into a Verilator library (``--lib-create``) of its
+own in ``build/gls/unit/<unit>``, or in ``build/gls/top_lib/<unit>`` for the
+units of the ``ura_top`` netlist, which is first split into one file per
+module. Both adapters share the library, and every later build that lists the
+unit reuses it. The testbench build reads only a small wrapper per unit. The
+C++ of the netlists and the testbench is compiled at ``-O0``
+(``GLS_OPT_CFLAGS``), because a gate-level test runs for microseconds and the
+compile dominates.
 
-The Verilator builds take the reset flops (``sg13g2_dfrbp_1``, ``_2`` and
-``sg13g2_dfrbpq_1``, ``_2``) from ``dv/gls/sg13g2_flops_verilator.v``, which
-models them with edge-triggered processes, and take the rest of the cells from
-the PDK copy (``build/gls/sg13g2_stdcell_verilator.v``). Verilator evaluates
-the PDK's ``ihp_dff_r`` primitive after the flops that feed it have taken the
-clock edge, so a value can pass two flops in one cycle. An eight-flop shift
-register of ``sg13g2_dfrbpq_1`` cells lost its data after the first flop in
-this way, and with the PDK models the ``ura_lan`` netlist locked its receive
-lanes 31 cycles before the RTL did in ``make gls GLS_UNITS=ura_lan``, after
-which ``read_single`` failed at beat 533. Icarus keeps the PDK models, so the
-reset check of ``make gls-x`` still starts every flop at X.
+Before Verilator reads a unit netlist, Yosys replaces every cell by its
+function. It reads the cell models below, flattens the netlist into them,
+drops the nets that only connect two others, and writes ``<unit>_gates.v``
+next to the library. Verilator then sees assignments and flop processes in one
+module instead of cell instances. Every cell becomes the gates or the process
+of its model, except the buffers, which become plain connections (142,700 of
+the 301,000 cells of ``ura_ports`` are ``sg13g2_buf_1``).
 
-Two simpler ways did not fit the machine:
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
 
-* Verilator's hierarchical mode (``hier_block`` for each unit) does the same
-  split inside one run, but its first pass elaborates the whole design and
-  stays in memory while the units are verilated. On the seven unit netlists it
-  held 8 GB, and the run was stopped. Its own build also verilates each unit
-  twice at once under ``-j``, so the ``ura_itg`` run below, the one made in
-  this mode, built the model in a second step.
-* Verilator joins the C++ into one file per build job unless
-  ``--output-groups 0`` is given. One such file of the ``ura_prs`` netlist held
-  3.5 GB in the compiler for over 12 minutes, so the library builds turn
-  grouping off.
+   * - cells
+     - model read by Yosys
+   * - every cell whose PDK model is built from Verilog gate primitives
+     - the PDK model, without its specify block
+       (``build/gls/sg13g2_stdcell_verilator.v``)
+   * - ``sg13g2_mux2_1``, ``sg13g2_mux2_2``, ``sg13g2_mux4_1``
+     - the cell function of the typical-corner Liberty file
+   * - ``sg13g2_dfrbp_1``, ``_2`` and ``sg13g2_dfrbpq_1``, ``_2``
+     - the edge-triggered models of ``dv/gls/sg13g2_flops_verilator.v``
+   * - any other cell, and the SRAM macros
+     - none, they stay instances of the PDK model and of ``dv/sram``
 
-Verilation is single-threaded and is the slow step. On a machine with a load
-of about 20 on 8 cores, ``ura_prs`` (116,000 cells) took 16 minutes and
-2.4 GB, and ``ura_ports`` (297,000 cells) had not finished after 40 minutes at
-2.5 GB. A whole-design model therefore takes well over an hour to build, and
-about 250 MB of C++ if the 18 MB of ``ura_itg`` (53,000 cells) scales with the
-cell count.
+The PDK models of the muxes are UDP tables, which Yosys cannot read. The
+Liberty function and the table give the same output whenever the inputs are 0
+or 1, and Verilator models no other values. The current netlists hold no cell
+of the last row except the SRAM macros. The clean-up after flattening removes
+exactly two cells per flop, the inverters of ``RESET_B`` that the flop model's
+reset condition leaves unused. The log (``gates.log``) gives the count, and for
+``ura_ports`` it was 46,202 for 23,101 flops.
+
+Verilator evaluates the PDK's ``ihp_dff_r`` primitive after the flops that feed
+it have taken the clock edge, so a value can pass two flops in one cycle. An
+eight-flop shift register of ``sg13g2_dfrbpq_1`` cells lost its data after the
+first flop in this way, and with the PDK models the ``ura_lan`` netlist locked
+its receive lanes 31 cycles before the RTL did in
+``make gls GLS_UNITS=ura_lan``, after which ``read_single`` failed at beat 533.
+That is why the flops take their own models. Icarus keeps the PDK models, so
+the reset check of ``make gls-x`` still starts every flop at X.
+
+We map the cells in Yosys because Verilator's module inlining, which puts every
+cell instance into the unit module, takes time that grows much faster than the
+number of instances. We measured it with ``verilator --stats`` on flat netlists
+made of copies of the ``ura_lan_rx_lane`` netlist, by hand and outside the make
+targets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - netlist
+     - inlining
+     - whole verilation
+   * - 12,200 cells
+     - 1 s
+     - 13 s
+   * - 48,600 cells
+     - 26 s
+     - 84 s
+   * - 97,300 cells
+     - 267 s
+     - 392 s
+   * - 97,300 cells, all but the muxes mapped by Yosys
+     - 33 s
+     - 97 s
+
+The ``ura_ports`` netlist, with 301,000 cells, had not finished verilating
+after 40 minutes with the cells as instances. Its 33,500 muxes alone, left as
+instances after the other cells were mapped, kept the inliner busy for over 10
+minutes at 6.7 GB before we stopped it. Three other ways did not help:
+
+* Grouping the cells into sub-modules of 4,000 (Yosys ``submod``) left the
+  inlining of the 97,300 cells at 344 s. Marking those sub-modules
+  ``no_inline`` cut it to 114 s, still far more than with the mapped cells.
+* ``-fno-inline`` keeps every cell a module of its own, and the scope and link
+  passes then took 150 s on the 48,600 cells.
+* Verilator's hierarchical mode (``hier_block`` for each unit) does the split
+  into libraries inside one run, but its first pass elaborates the whole design
+  and stays in memory while the units are verilated. On the seven unit
+  netlists it held 8 GB, and the run was stopped.
+
+Verilator joins the C++ into one file per build job unless
+``--output-groups 0`` is given. One such file of the ``ura_prs`` netlist held
+3.5 GB in the compiler for over 12 minutes, so the library builds turn
+grouping off.
 
 Reset check
 ~~~~~~~~~~~
