@@ -978,15 +978,46 @@ either.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The ``ura_top`` netlist is the one of the whole-design run on commit
-``e1a5eed``, copied into ``build/syn/ura_top`` (88 MB of Verilog, about 739,000
-cell instances). The unit netlists of ``ura_fmt``, ``ura_itg``, ``ura_prs``
-and ``ura_ports`` come from unit runs on RTL that is unchanged at that commit,
-and those of ``ura_rty``, ``ura_lan`` and ``ura_vc`` from
-``make -C syn netlist TOP=<unit>`` on that commit. None of them has the
-register file, stream output or lanes lock changes that came after it
-(design review rows 39 to 43). Times are wall clock on the shared machine,
-and memory is the largest single process. Every ``make gls`` run is seed 1.
+The runs below map the cells in Yosys as described in `Building a netlist
+model`_. The ``ura_ports`` and ``ura_rty`` netlists come from
+``make -C syn netlist TOP=<unit>`` on commit ``4ec78a3``. Times are wall clock
+on the shared machine, at a load of 13 to 22 on 8 cores, and memory is the
+largest single process. Every run is seed 1 unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 28 20
+
+   * - target
+     - netlist
+     - result
+     - time, memory
+   * - ``make gls GLS_UNITS=ura_ports``, ``read_single``
+     - ``ura_ports`` (301,000 cells), both adapters
+     - pass, also on seeds 2 and 3
+     - 11 min 0 s with the library, 3.5 GB
+   * - ``make gls GLS_UNITS=ura_rty``, ``read_single``
+     - ``ura_rty`` (7,400 cells), both adapters
+     - pass
+     - 4 min 28 s with the library, 2.0 GB
+
+The library build of ``ura_ports`` took 7 min 9 s. Yosys took 1 min 56 s and
+3.4 GB, and Verilator 5 min 4 s and 2.2 GB, of which 38 s went to
+elaboration, 2 min 16 s to the conversion and 1 min 57 s to compiling 109 C++
+files (68 MB) on two jobs. The testbench build that links the library took
+3 min 51 s and 1.6 GB. The ``ura_rty`` library took 4 s in Yosys and 23 s in
+Verilator.
+
+Earlier runs kept the cells as instances. Their ``ura_top`` netlist is the
+one of the whole-design run on commit ``e1a5eed``, copied into
+``build/syn/ura_top`` (88 MB of Verilog, about 739,000 cell instances). The
+unit netlists of ``ura_fmt``, ``ura_itg``, ``ura_prs`` and ``ura_ports`` come
+from unit runs on RTL that is unchanged at that commit, and those of
+``ura_rty``, ``ura_lan`` and ``ura_vc`` from ``make -C syn netlist TOP=<unit>``
+on that commit. None of them has the register file, stream output or lanes
+lock changes that came after it (design review rows 39 to 43). The Icarus
+reset check reads the netlist as it is, so its rows do not depend on the
+mapping.
 
 .. list-table::
    :header-rows: 1
@@ -1051,7 +1082,8 @@ and memory is the largest single process. Every ``make gls`` run is seed 1.
      - 2 min 55 s with the libraries, 1.6 GB
    * - ``make gls GLS_UNITS="<the seven units>"``, ``make gls``
      - seven unit netlists, ``ura_top``
-     - not run, see below
+     - not run with the cells as instances, because the ``ura_ports``
+       library did not build
      -
 
 Every ``make gls`` result above is with the edge-triggered flop models of
@@ -1097,10 +1129,8 @@ end. They are not checked. ``apb_prdata`` is the read data register of the
 register block, which has no reset and is loaded at each APB setup, so it
 holds X until the first access.
 
-``make gls`` was not run on the ``ura_top`` netlist or on the seven unit
-netlists, because the ``ura_ports`` library could not be built in the time
-left, and ``ura_ports`` was never a netlist in a test. ``read_single`` is the
-only test that ran on any netlist.
+The ``ura_ports`` row of the last table is the run that led to the cell
+mapping. ``read_single`` is the only test that ran on any netlist.
 
 What was not run
 ----------------
