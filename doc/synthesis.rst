@@ -1130,7 +1130,9 @@ register block, which has no reset and is loaded at each APB setup, so it
 holds X until the first access.
 
 The ``ura_ports`` row of the last table is the run that led to the cell
-mapping. ``read_single`` is the only test that ran on any netlist.
+mapping. ``make gls`` and ``make gls-x`` have not yet run on a whole-design
+netlist of ``4ec78a3``, and no ``make gls`` has run on all seven units as
+netlists at once. ``read_single`` is the only test that ran on any netlist.
 
 What was not run
 ----------------
