@@ -491,6 +491,8 @@ forges locked training words in stream payload, and row 44 from the second
        each pin has half a cycle of hold and of setup. The callers drive the
        wrapper from flops, so every request still reaches the macro at the
        same rising edge.
-     - retry and scheduler unit testbenches on the macro build (their SRAM
-       models behind the wrappers); ``make lint`` on the macro build.
-       No layout has been run with the change yet
+     - retry and scheduler unit testbenches and the dense top-level builds
+       on the macro build (their SRAM models behind the wrappers); ``make
+       lint`` on the macro build; ``make synth`` on ``71a9525``, worst hold
+       +0.065 ns with no SRAM pin failing. No layout has been run with the
+       change yet

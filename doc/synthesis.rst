@@ -372,10 +372,11 @@ integrity unit the deepest path is the syndrome and composite-field log from
 the lanes unit, not through the 4.69 ns input delay, so it has about that
 much more.
 
-The two negative hold figures are at SRAM macro pins. Both units now drive
-every macro address, data and enable pin from a flop, with about 14 ns of
-setup slack, so the layout's hold repair pads those nets without touching a
-critical path. In ``ura_rty`` ``A_WEN`` and ``A_REN`` pass one gate of the RAM
+The two negative hold figures are at SRAM macro pins, from runs before the
+RAM wrappers launched every macro input from a falling-edge copy (design
+review row 44), which gives each pin half a cycle of hold. In those runs both
+units drove every macro address, data and enable pin from a rising-edge flop,
+with about 14 ns of setup slack. In ``ura_rty`` ``A_WEN`` and ``A_REN`` pass one gate of the RAM
 wrapper whose inputs are flops, and the 38 data pins of the padding and the
 unused ACK field are tied off. The request and skid registers hold 965 of its
 1,096 flops. ``lan_all_active`` now reaches only ``rty_fmt_take_t3`` and
@@ -785,9 +786,20 @@ and placement, the worst hold slack was -0.288 ns (a total of -46.4 ns), about
 an hour into the step, when these notes were written. The run had not reached detailed routing, so there
 is no DRC count, unrouted net count or slack after extraction. This is the
 second attempt allowed for the module, so its miss is listed with these
-figures. Launching the macro inputs from flops on the falling clock edge would give
-them half a cycle of hold margin, at half a cycle of setup, which the
-flop-to-macro nets have to spare. It has not been tried.
+figures. The RAM wrappers now launch every macro input from a falling-edge
+copy, which gives each pin half a cycle of hold and of setup (design review
+row 44). No layout of ``ura_rty`` or ``ura_vc`` has run with it yet.
+
+The lanes sub-modules were laid out from the RTL of ``e2a42ee``. Since then
+``ura_lan_rx_lane`` has gained only an elaboration check, and
+``ura_lan_health`` and ``ura_lan_tx`` are unchanged. Each report line comes
+from ``syn/pnr_report.py``. The first ``ura_lan_rx_lane`` run stopped in its
+final report step on ``syn/pnr_corners.tcl``, which asked for the corner
+objects of an older OpenSTA; with the corner names taken from ``CORNERS``
+that step was run again with ``make -C syn pnr-resume``. The detailed router
+of ``ura_lan_health`` left one antenna violation on one net, and the flow's
+antenna repair and reroute took four rounds to clear it, about an hour on the
+loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -802,15 +814,25 @@ flop-to-macro nets have to spare. It has not been tried.
        850 violations beside the old pins, the second was still in the hold
        repair after global routing at -0.288 ns (SRAM ``A_DIN`` pins), with
        no overflow in the global route
-   * - ``ura_itg``
-     - ``make pnr TOP=ura_itg``
-     - not started, because only one layout runs at a time
-   * - ``ura_fmt``, ``ura_vc``
-     - ``make pnr TOP=<unit>``
-     - not run
-   * - sub-modules of ``ura_prs``, ``ura_lan`` and ``ura_ports``
-     - ``make pnr TOP=<sub-module>``
-     - not run
+   * - ``ura_lan_rx_lane``
+     - ``make pnr TOP=ura_lan_rx_lane``
+     - met: 2,029 cells, 41% utilization, worst setup +9.187 ns (slow) and
+       +10.255 ns (fast), worst hold +0.633 ns (slow) and +0.249 ns (fast),
+       no DRC or antenna violation, no unrouted net
+   * - ``ura_lan_health``
+     - ``make pnr TOP=ura_lan_health``
+     - met: 6,928 cells, 44% utilization, worst setup +7.508 ns (slow) and
+       +9.644 ns (fast), worst hold +0.703 ns (slow) and +0.259 ns (fast),
+       no DRC or antenna violation, no unrouted net
+   * - ``ura_lan_tx``
+     - ``make pnr TOP=ura_lan_tx``
+     - not finished: after global routing 18,713 instances, worst setup
+       +2.647 ns and hold +0.206 ns; stopped in detailed routing at 10,667
+       violations after the third iteration, when work stopped
+   * - ``ura_prs_fifo``, ``ura_itg``, ``ura_fmt``, ``ura_vc`` and the
+       ``ura_ports`` sub-modules
+     - ``make pnr TOP=<module>``
+     - not run, because one layout runs at a time
 
 Gate-level checks
 -----------------
@@ -1000,6 +1022,18 @@ largest single process. Every run is seed 1 unless the table says otherwise.
      - ``ura_rty`` (7,400 cells), both adapters
      - pass
      - 4 min 28 s with the library, 2.0 GB
+   * - ``make gls-x GLS_NETLIST=<ura_top netlist>``
+     - ``ura_top`` of ``71a9525`` (739,465 cells), Icarus, cells not mapped
+     - pass, 7,164 checks over 398 cycles, none unknown
+     - 6 min 43 s, 6.1 GB
+   * - the same with ``+no_reset``
+     - ``ura_top`` of ``71a9525``
+     - fails as it must, 6,368 of 7,164 checks unknown
+     - run only
+   * - ``make gls GLS_NETLIST=<ura_top netlist>``, ``read_single``
+     - ``ura_top`` of ``71a9525``, both adapters, every unit mapped
+     - pass
+     - 23 min 52 s with the seven libraries, 3.4 GB
 
 The library build of ``ura_ports`` took 7 min 9 s. Yosys took 1 min 56 s and
 3.4 GB, and Verilator 5 min 4 s and 2.2 GB, of which 38 s went to
@@ -1137,13 +1171,25 @@ netlists at once. ``read_single`` is the only test that ran on any netlist.
 What was not run
 ----------------
 
-The whole design was synthesized and timed before placement on ``e1a5eed``
-and on ``51d9349``, but not with the lanes lock hold that came after. Only
-``ura_rty`` has been laid out, twice and neither time to the end. ``ura_itg``, ``ura_fmt``,
-``ura_vc`` and the sub-modules chosen for ``ura_prs``, ``ura_lan`` and
-``ura_ports`` were not started, because one layout runs at a time and the
-``ura_rty`` runs took the time available. There was no typical corner, no IR
-drop analysis, no metal fill, and no DRC or LVS in KLayout.
+The whole design was synthesized on ``71a9525``, which has every RTL change
+of this tree (739,465 cells), and its netlist passes the reset check.
+Its whole netlist also passes ``read_single`` with every unit a netlist in
+both adapters. After repair buffering no path fails: the worst is +0.964 ns
+from ``s_axis_tkeep`` into the stream input FIFOs (25 levels), then
+``m_axis_tready`` into the stream output at +3.181 ns. As buffered,
+``ura_ports`` is at +0.964 ns, ``ura_vc`` +6.772, ``ura_fmt`` +6.318,
+``ura_prs`` +4.820, ``ura_itg`` +5.642, ``ura_rty`` +6.788, ``ura_lan``
++4.711 and the output ports +4.621. The worst data hold slack at the fast
+corner is now +0.065 ns (a lanes receive flop), so the SRAM pins no longer
+fail hold before layout, and the ``rst_n`` removal slack is +0.254 ns. The
+Yosys step took 129 minutes on the loaded machine.
+``ura_lan_rx_lane`` and ``ura_lan_health`` have been laid out and met every
+target, and ``ura_rty`` missed after two attempts, both before the
+falling-edge launch of the SRAM inputs. ``ura_lan_tx`` was stopped in detailed routing before it finished. ``ura_prs_fifo``,
+``ura_itg``, ``ura_fmt``, ``ura_vc`` and the ``ura_ports`` sub-modules were not
+started, because one layout runs at a time. There was no typical corner, no
+IR drop analysis beyond the flow's own report, no metal fill, and no DRC or
+LVS in KLayout.
 
 The gate-level runs that were not done are listed at the end of `Gate-level
 checks`_.

@@ -6,8 +6,8 @@ lanes and 2 spare lanes in each direction, and carry AXI4, AXI4-Stream and
 message traffic in 64-byte flits with CRC-32, three-way byte-correcting FEC and
 go-back-N replay. It runs on one 64 MHz clock and targets IHP SG13G2.
 
-This is not release 1.0 yet: most units have not been laid out, and the
-top-level test has not run on the whole netlist (see Known issues).
+This is not release 1.0 yet: most units have not been laid out (see Known
+issues).
 
 ```
         radar front-end chiplet                   processor die
@@ -156,18 +156,21 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 100.00% of 1,109 (seed 1) and of 1,105 (seed 2) in the default build; in the dense build, before the lanes lock hold and the stream slice, 100.00% of 1,108 and 99.82% of 1,105; none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
 | stream goodput, 1 KB and 4 KB packets, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways, 16 / 8 / 4 lanes | at least 95% of payload capacity | 95.8% to 97.7% / 95.8% to 97.8% / 95.6% to 97.7% over every configuration, default and dense builds | `make test TEST=stream_goodput_16 SEED=1` (`_8`, `_4`) |
 | stream goodput, 64 and 256-byte packets (reported only) | none | from 81.8% (64 bytes) to about 94% (256 bytes) | `make test TEST=stream_goodput_16 SEED=1` |
-| regression, the gate | every test passes or is a listed known issue | 92 runs passed, none failed or known: every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense and sequenced builds; in the CI run, 1,227 s wall and 3,677 s CPU with the builds, longest run `ber_marker_window` at 180 s CPU | `make test` |
-| regression, every seed on the three full builds | every test passes or is a listed known issue | on `e1a5eed`, before the register file, stream slice and lanes lock changes: 222 runs, all passed; `ber_marker_window` seed 1 in the default and dense builds first hit the 600 s wall-clock limit on the loaded machine (157 s of CPU in 600 s) and passed when run again alone (161 s and 180 s). On the final RTL, every test of `dv/tests/regress.list` on both seeds in the default build (100 runs, all passed) and the tests the register file and stream changes touch; the dense and sequenced builds only through the gate | `make regress` |
-| line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.36% of lines and 99.58% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches); all 25 cover points and their bins hit. Measured in the CI run on `d175c15`, whose coverage step failed on an exclusion left two lines above the line it names; with the exclusion moved, the report passes on the same data | `make coverage` |
-| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 401 s wall and 1,033 s CPU on the final tree | `make formal` |
-| mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
+| regression, the gate | every test passes or is a listed known issue | 106 runs passed, none failed or known: every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense (SRAM macro models) and sequenced builds; in the CI run on `a754336`, 991 s wall and 4,374 s CPU with the builds, longest run `unit_fmtprs` at 350 s CPU and `ber_marker_window` at 337 s CPU on a machine at a load of about 14 | `make test` |
+| regression, every seed on the three full builds | every test passes or is a listed known issue | on `71a9525`, which has every RTL change of this tree but not the 14 newest tests, the macro models in the dense builds or the CPU-time limit: 238 runs, 237 passed in the run and `ber_marker_window` seed 1 (default build) hit the old 600 s wall-clock limit on a machine at a load of 12 to 17 and passed when run again alone (210 s of CPU). The 14 newest tests passed on seeds 1 and 2 in the default build on their own | `make regress` |
+| line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.36% of lines and 99.58% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches); all 25 cover points and their bins hit. Measured in the CI run on `a754336` (85 runs) | `make coverage` |
+| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 436 s wall and 1,087 s CPU in the CI run on `a754336`, beside the mutants | `make formal` |
+| mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the CI run on `a754336`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
-| setup slack of the whole design, before placement | no negative slack | on `51d9349` (the final RTL but for the lanes lock hold, one AND term): 739,970 cells, no failing path after buffering, worst +0.684 ns from `s_axis_tkeep` into the stream input FIFOs (22 levels), every unit at +0.68 ns or more; hold -0.274 ns at the retry SRAM data pins, which layout buffers. On `e1a5eed` one path group had failed by 0.319 ns (the stream receive SRAM through the stream output), which the stream output's input slice fixed (design review row 42) | `make synth` |
-| layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when this was written; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
-| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the `e1a5eed` netlist (and the check fails as it must without reset); the same on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
-| gate-level test, unit netlists in place of their RTL | the whole netlist passes one top-level test | `read_single` passes with each of `ura_rty`, `ura_vc`, `ura_itg`, `ura_fmt`, `ura_lan` and `ura_prs` as netlists in both adapters, and with the first five together (`e1a5eed` netlists); not run on the whole netlist, because the `ura_ports` model did not build in time | `make gls GLS_UNITS=ura_itg` (and each unit) |
+| setup slack of the whole design, before placement | no negative slack | on `71a9525`, every RTL change of this tree: 739,465 cells, no failing path after buffering, worst +0.964 ns from `s_axis_tkeep` into the stream input FIFOs (25 levels), every unit at +0.96 ns or more; worst hold +0.065 ns at the fast corner, so the SRAM pins no longer fail hold (they were at -0.274 ns before the falling-edge launch). On `51d9349` (the final RTL but for the lanes lock hold, one AND term): 739,970 cells, no failing path after buffering, worst +0.684 ns from `s_axis_tkeep` into the stream input FIFOs (22 levels), every unit at +0.68 ns or more; hold -0.274 ns at the retry SRAM data pins, which layout buffers. On `e1a5eed` one path group had failed by 0.319 ns (the stream receive SRAM through the stream output), which the stream output's input slice fixed (design review row 42) | `make synth` |
+| layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL, before the falling-edge launch of the SRAM inputs. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when it was stopped; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
+| layout, `ura_lan_rx_lane` (one of the 18 receive lanes of `ura_lan`) | every net routed, no DRC, no negative slack at both corners | met on `e2a42ee`: 2,029 cells, setup +9.187 ns slow and +10.255 ns fast, hold +0.633 ns slow and +0.249 ns fast, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_rx_lane` |
+| layout, `ura_lan_tx` | every net routed, no DRC, no negative slack at both corners | not finished: on `e2a42ee`, after global routing 18,713 instances, setup +2.647 ns and hold +0.206 ns with no overflow; stopped in detailed routing at 10,667 violations after the third iteration, when work stopped | `make pnr TOP=ura_lan_tx` |
+| layout, `ura_lan_health` | every net routed, no DRC, no negative slack at both corners | met on `e2a42ee`: 6,928 cells, setup +7.508 ns slow and +9.644 ns fast, hold +0.703 ns slow and +0.259 ns fast, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_health` |
+| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `71a9525` (every RTL change of this tree), and the check fails as it must without reset (6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
+| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` passes on the `ura_top` netlist of `71a9525` (every RTL change of this tree), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (23 min 52 s, 3.4 GB). Earlier, each unit netlist alone passed in place of its RTL | `make gls GLS_NETLIST=<ura_top netlist>` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
-| CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `d175c15`, on an 8-core machine shared with a layout, a synthesis and gate-level builds: lint 83 s wall and 84 s CPU, elab 44 and 50, test 1,227 and 3,677, coverage 1,206 and 3,757. The coverage step failed on an exclusion that the register file change had moved by two lines, which stopped the run; with the exclusion fixed the report passes on the same data. Formal (401 s wall, 1,033 s CPU) and mutants (575 s wall) then ran on their own on `80350a4` and passed. In all about 59 minutes wall, so the 30-minute aim was not met on this machine; two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) about 92 minutes, with the mutants' CPU time taken from the previous run (2,347 s) | `.ci/run` |
+| CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `a754336`, passed, 50 min 46 s wall on an 8-core machine at a load of about 14 (a layout, a whole-design synthesis and other builds ran beside it): lint 38 s wall and 71 s CPU, elab 39 and 43, test 991 and 4,374, coverage 1,148 and 4,692, formal and mutants side by side 817 and 4,020. The 30-minute aim was not met on this loaded machine, and the two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) is 110 minutes, with CPU times that the load inflates. The last CI run on an unloaded machine, before the builds were overlapped, took 2,843 s | `.ci/run` |
 
 ## Known issues
 
@@ -176,31 +179,20 @@ Features and checks not finished:
 - Layout. `make pnr` lays out one module at a time with the SRAM power grid,
   from the module list in `syn/Makefile`: `ura_rty`, `ura_itg`, `ura_fmt`
   and `ura_vc` whole, and the largest sub-modules of `ura_prs`, `ura_lan`
-  and `ura_ports`. `ura_rty` missed after two attempts, the second still
-  repairing hold at its SRAM data pins after global routing (-0.288 ns, see
-  the table). Every other module has not been started.
-- The top-level test on the whole-design netlist. `make gls` ran with six
-  of the seven unit netlists in place of their RTL, one at a time, and with
-  five of them together; the `ura_ports` model did not finish building, so
-  the whole netlist and the seven unit netlists together were not run.
-- The netlists of the gate-level checks are of `e1a5eed`, before the
-  register file, stream output and lanes lock changes. The whole-design
-  synthesis of `51d9349` was timed but not simulated.
-- `make regress` ran on `e1a5eed`; on the final RTL only the default build's
-  full list and the gate were run (see the table).
-- Every figure of the table that names a commit was measured on `80350a4`
-  or earlier, before these RTL changes: the falling-edge copies of the SRAM
-  macro inputs, the register layouts in the ports package, the stream output
-  without its record skid register, the lanes receiver without its settle
-  counter, and the bound checkers of the register slice and the transaction
-  tracker. The falling-edge copies exist only in the SRAM-macro build, which
-  `make lint`, the retry and scheduler unit testbenches and the dense
-  top-level builds use.
-- CI. No complete `.ci/run` has passed on the final tree: the last one
-  stopped at the coverage step on an exclusion the register file change had
-  moved, which is fixed and whose report passes on the same data, and formal
-  and mutants passed on their own. CI took about an hour on this shared
-  machine, over the 30-minute aim.
+  and `ura_ports`. `ura_lan_rx_lane` and `ura_lan_health` met every target.
+  `ura_rty` missed after two attempts, before the falling-edge launch of the
+  SRAM inputs (see the table). `ura_lan_tx` was still in detailed routing (10,667 violations after the third iteration) when work stopped, so it has no result yet. `ura_prs_fifo`, `ura_itg`,
+  `ura_fmt`, `ura_vc` and the `ura_ports` sub-modules have not been started.
+- Every figure of the table that names a commit before `71a9525` predates
+  these RTL changes: the falling-edge copies of the SRAM macro inputs, the
+  register layouts in the ports package, the stream output without its record
+  skid register, the lanes receiver without its settle counter, and the bound
+  checkers of the register slice and the transaction tracker. The
+  falling-edge copies exist only in the SRAM-macro build, which `make lint`,
+  the retry and scheduler unit testbenches and the dense top-level builds use.
+- CI. The 30-minute aim on 8 cores has not been shown: the last `.ci/run`
+  passed in 51 minutes on a machine loaded with a layout and a synthesis (see
+  the table).
 
 Known weaknesses:
 
@@ -222,11 +214,21 @@ Known weaknesses:
 - A side's ACK timer still runs while it stays ACTIVE after its peer has
   left, for up to one marker period, so `ACK_TIMEOUT` must be longer than
   that to keep one replay per recovery.
-- The SRAM macro pins of `ura_rty` and `ura_vc` needed hold buffers in layout
-  (-0.274 and -0.241 ns before repair), on flop-to-macro nets with about 14 ns
-  of setup slack. The RAM wrappers now copy every macro input on the falling
-  clock edge, which leaves half a cycle of hold and of setup at each pin
-  (design review row 44), and no synthesis or layout has timed that yet.
+- The RAM wrappers copy every SRAM macro input on the falling clock edge
+  (design review row 44), which took the macro pins' hold slack before
+  layout from -0.274 ns to a pass in `make synth`. No layout has run with it
+  yet, and the copies rely on a clock duty cycle close to 50%.
+- The error counters move during a recovery on a clean channel: the side
+  still ACTIVE decodes its peer's training words as flits until its next
+  marker beat (for example `FEC_UNCORR` 228 on one side after four recoveries
+  in `table_write_recovery`). The specification does not say whether those
+  beats count, so firmware that reads the counters as a line error rate
+  should read them across ACTIVE periods only.
+- The specification leaves open, and the tests avoid: whether a partially
+  strobed APB write is refused on the written data or the merged value; whose
+  `WIDTH_CAP` rules a direction when the two sides differ; what `UP` does in
+  TRAIN or RECOVERY; when `MARKER_INTERVAL` and `CREDIT_INTERVAL` writes take
+  effect while ACTIVE; and the fine points of the marker error count.
 - Stream packets of 256 bytes reach about 94% of payload capacity (the
   target applies from 1 KB).
 - `ber_marker_window` is the longest gate run, about 180 s of CPU time.
