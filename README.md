@@ -102,8 +102,8 @@ issues).
   the retry link, the credit loop, the stream ring at its built 128 bytes and
   mutant M25 (`make formal`), and 30 mutants (`make mutants`).
 - Synthesis of every unit and of the whole design on IHP SG13G2, and
-  gate-level checks of the netlists (reset to known outputs, unit netlists in
-  a top-level test).
+  gate-level checks of the whole netlist (reset to known outputs, and a
+  top-level test with every unit a netlist).
 
 ## Using it
 
@@ -181,8 +181,10 @@ Features and checks not finished:
   and `ura_vc` whole, and the largest sub-modules of `ura_prs`, `ura_lan`
   and `ura_ports`. `ura_lan_rx_lane` and `ura_lan_health` met every target.
   `ura_rty` missed after two attempts, before the falling-edge launch of the
-  SRAM inputs (see the table). `ura_lan_tx` was still in detailed routing (10,667 violations after the third iteration) when work stopped, so it has no result yet. `ura_prs_fifo`, `ura_itg`,
-  `ura_fmt`, `ura_vc` and the `ura_ports` sub-modules have not been started.
+  SRAM inputs (see the table). `ura_lan_tx` was still in detailed routing
+  (10,667 violations after the third iteration) when work stopped, so it has
+  no result yet. `ura_prs_fifo`, `ura_itg`, `ura_fmt`, `ura_vc` and the
+  `ura_ports` sub-modules have not been started.
 - Every figure of the table that names a commit before `71a9525` predates
   these RTL changes: the falling-edge copies of the SRAM macro inputs, the
   register layouts in the ports package, the stream output without its record
