@@ -799,15 +799,17 @@ Registers
 ---------
 
 Registers are 32 bits wide on the APB port. Reads of reserved bits return zero,
-and writes to them are ignored. Every access completes with zero wait states,
-and PSLVERR is given only in the cases below.
+and writes to them are ignored. Address bits ``apb_paddr[1:0]`` are ignored,
+so an access to 0x006 reaches ``LINK_CTRL`` like one to 0x004, without
+PSLVERR. Every access completes with zero wait states, and PSLVERR is given
+only in the cases below.
 
 A write changes only the bytes whose ``apb_pstrb`` bit is set and keeps the
 others, so ``UP``, ``DOWN`` and the ``IRQ_STATUS`` bits act only in strobed
-bytes. A counter is cleared by any write to it, whatever the strobes. For
-example, a ``LINK_CTRL`` write with ``apb_pstrb`` 0x1 takes ``UP``, ``DOWN``,
-``WIDTH_CAP`` and ``SPARE_MASK`` from byte 0 and keeps ``FEC``, which sits in
-byte 1.
+bytes. For example, a ``LINK_CTRL`` write with ``apb_pstrb`` 0x1 takes ``UP``,
+``DOWN``, ``WIDTH_CAP`` and ``SPARE_MASK`` from byte 0 and keeps ``FEC``, which
+sits in byte 1. A counter is cleared by any write to it, whatever the strobes.
+Only reset and a write clear a counter.
 
 .. list-table::
    :header-rows: 1
@@ -831,7 +833,7 @@ byte 1.
    * - ``PRS_CTRL`` write with ``LEN_BASE`` over 58, or with ``VALID`` set and ``CHAN`` 7
      - yes
      - none
-   * - ``MARKER_INTERVAL`` write of a value below 4
+   * - ``MARKER_INTERVAL`` write whose value, after the byte strobes merge, is below 4
      - yes
      - none
    * - any other read or write
@@ -857,7 +859,7 @@ byte 1.
    * - 0x008
      - ``LINK_STATUS``
      - RO
-     - [2:0] ``STATE``, [5:4] ``TX_WIDTH``, [7:6] ``RX_WIDTH``, [8] ``FEC`` latched, [9] ``RX_REVERSED``
+     - [2:0] ``STATE``, [5:4] ``TX_WIDTH``, [7:6] ``RX_WIDTH`` (both coded as ``WIDTH_CAP``: 0 for 16, 1 for 8, 2 for 4 lanes), [8] ``FEC`` latched, [9] ``RX_REVERSED``
    * - 0x00C
      - ``LANE_GOOD``
      - RO
@@ -889,7 +891,7 @@ byte 1.
    * - 0x028
      - ``MARKER_INTERVAL``
      - RW
-     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256. A write below 4 is refused
+     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256
    * - 0x02C
      - ``CREDIT_INTERVAL``
      - RW

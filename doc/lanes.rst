@@ -244,7 +244,7 @@ The layout is as follows, and every bit not listed is zero.
    * - 10
      - peer record received
    * - 12:11
-     - width the peer must send us, coded as ``ura_width_e``
+     - width the peer must send us, a ``ura_width_e`` coded as ``WIDTH_CAP`` (0 for 16, 1 for 8, 2 for 4 lanes)
    * - 33:16
      - lanes the peer may use, bit t for the peer's transmit lane t
    * - 8c+55:8c+48

@@ -144,9 +144,10 @@ Register file
 
 The register file is an APB4 completer with zero wait states. PREADY is high
 in every access phase, and PSLVERR is asserted for an unmapped address, for
-the refused table writes described below and for a MARKER_INTERVAL write below
-4, which would leave no flit beat between markers. The address and read data are
-sampled in the setup phase. Byte strobes are honoured, so a partial write
+the refused table writes described below and for a MARKER_INTERVAL write whose
+value, after merging the byte strobes, is below 4, which would leave no flit
+beat between markers. The address and read data are sampled in the setup
+phase. Byte strobes are honoured, so a partial write
 merges the strobed bytes into the current value. Writes to read-only
 registers other than the counters are ignored without an error. PPROT is not
 used.
