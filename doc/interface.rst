@@ -899,7 +899,7 @@ Only reset and a write clear a counter.
    * - 0x030
      - ``MARKER_ERR_LIMIT``
      - RW
-     - [7:0] marker check failures in a window of 64 markers that mark a lane failed. Reset 32
+     - [7:0] marker check failures in a window of 64 markers that mark a lane failed. Windows start at the first marker after CONFIG, and a marker beat that carries the peer's training words does not count toward the limit. Reset 32
    * - 0x034
      - ``TRAIN_TIMEOUT``
      - RW
@@ -915,7 +915,7 @@ Only reset and a write clear a counter.
    * - 0x0C8 + 4l
      - ``LANE_MARKER_ERR[l]``
      - RO, write clears
-     - marker check failures on physical lane ``l``
+     - marker check failures on physical lane ``l``. A marker beat that carries training words, because the peer entered RECOVERY, adds one on every good lane
    * - 0x110 to 0x11C
      - drop counters
      - RO, write clears
@@ -942,6 +942,14 @@ whose decode passed (no error, or every error corrected) or that arrived with
 FEC off, and whose CRC then failed. ``FEC_CORR_WAYn`` counts every flit in which
 way n was corrected, including one that is then dropped for another way or for
 its CRC.
+
+``CRC_ERR``, ``FEC_UNCORR``, ``FEC_CORR_WAYn``, ``LANE_CORR[l]`` and
+``NAK_SENT`` are exact only across ACTIVE periods, because a receiver learns of
+a recovery only at a marker beat. When a marker beat starts a recovery, up to
+two flits behind it are already in the receive pipeline, and they are still
+decoded and counted. A side that is still ACTIVE decodes its peer's training
+words as flits until its next marker beat, counts them as damaged and answers
+them with a NAK.
 
 Firmware calls
 --------------

@@ -126,7 +126,7 @@ Lane health
 The receiver checks every marker on every good lane, spares included, and keeps a health record per lane.
 A lane is marked failed when one of the following happens.
 
-* More than ``csr_all_cfg.marker_err_limit`` marker check failures fall in one window of 64 markers. The count restarts at every window. At a bit error rate of 1e-5 a healthy lane fails about 8% of its checks, about 5 in a window, far below the reset limit of 32.
+* More than ``csr_all_cfg.marker_err_limit`` marker check failures fall in one window of 64 markers. Windows start at the first marker after CONFIG, and the count restarts at every window. A marker beat that carries the peer's training words on 3 or more lanes (the peer entered RECOVERY) pulses ``marker_err`` on every good lane, but it does not count toward the limit. At a bit error rate of 1e-5 a healthy lane fails about 8% of its checks, about 5 in a window, far below the reset limit of 32.
 * Two marker beats in a row carry no marker on the lane (a stuck or dead lane).
 * The lane loses lock, which means its deskew FIFO is empty while another good lane holds 6 words. Such a lane holds up every aligned read, so we ask for a recovery even when the lane is out of use.
 
