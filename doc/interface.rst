@@ -654,6 +654,13 @@ failures, whatever they deliver (zero words included), and the link goes to
 RECOVERY and degrades or goes DOWN by the rules above. Only every good lane
 failing within one marker period looks like a peer that went DOWN.
 
+``ura_link_up`` with the latched FEC mode is ignored in TRAIN, DESKEW, CONFIG
+and RECOVERY. The receiver reads ``WIDTH_CAP`` and ``SPARE_MASK`` until it
+leaves TRAIN or RECOVERY, so values written before then still apply.
+``CREDIT_INTERVAL`` acts at once. ``MARKER_INTERVAL`` acts at once on the
+framing of both directions of a side, so a change while the link is up breaks
+the link. Firmware writes it only while the link is DOWN.
+
 
 Retry
 -----
@@ -974,6 +981,12 @@ testbench has tasks of the same names and arguments.
 ``slot_type`` in both parser calls is the 5-bit table index ``{state, slot type}``.
 For example, ``ura_parse_entry(4, 2, 4, 17)`` sets field 2 of the W partial
 slot in state 0 to 17 bits at slot bit 4.
+
+``ura_link_up`` with another FEC mode while the link is up restarts the link
+at once, which leaves no time in DOWN to rewrite the stream entries of the
+parser table for the new mode. To change the FEC mode, call ``ura_link_down``,
+rewrite the stream entries for the new mode, then call ``ura_link_up``, on
+each side.
 
 Latency and throughput
 ----------------------

@@ -89,6 +89,8 @@ A recovering side that finds the fresh-start flag in the peer record, or whose r
 It drives ``lan_all_down`` for one cycle while its state machine stays in CONFIG, sets its own fresh-start flag and carries on as a fresh start.
 The check on ``rty_lan_peer_ok`` is made once, one cycle after the first peer record arrives, because the retry window is stable then.
 The fresh-start flag is watched until we leave CONFIG, and the peer-seen bit is only set after that first look, so the peer always sees our fresh-start flag no later than our peer-seen bit.
+A side that restarts on the peer's fresh-start flag may go ACTIVE on a peer record it received before the restart, without having sent its own fresh-start flag.
+That is safe, because the peer has restarted too.
 
 For example, side A starts a recovery and, before B has followed, firmware takes A DOWN and straight up again.
 B, already in RECOVERY, locks on A's fresh training words, finds A's fresh-start flag in CONFIG, takes the DOWN actions for one cycle and comes up fresh.

@@ -140,7 +140,11 @@
 #define URA_CHAN_STRM 5u
 #define URA_CHAN_MSG  6u
 
-/* Request link-up with a lane count of 16, 8 or 4 */
+/* Request link-up with a lane count of 16, 8 or 4. With another FEC mode
+ * while the link is up this restarts at once, with no time in DOWN to rewrite
+ * the stream entries of the parser table. To change the FEC mode, call
+ * ura_link_down, rewrite the stream entries for the new mode, then call
+ * ura_link_up. */
 static inline void ura_link_up(unsigned lanes, unsigned spare_mask, unsigned fec)
 {
     uint32_t width = (lanes == 16u) ? URA_WIDTH_16 : (lanes == 8u) ? URA_WIDTH_8 : URA_WIDTH_4;
