@@ -998,6 +998,11 @@ the last lane word of that flit is on ``phy_rx_data`` to the first cycle of
 valid at the far port. Both apply to a lone transfer on an idle link with FEC
 on at 16 lanes, for every record kind.
 
+The link is idle for a transfer when, from its first cycle of valid until the
+PHY takes the first beat of its flit, the side sends no flit ahead of that one
+but NULLs that may be left out (see `Retry`_). For a stream, the bounds apply
+to a packet whose first beat holds a kept byte or ``tlast``.
+
 .. list-table::
    :header-rows: 1
 
@@ -1019,5 +1024,22 @@ first beat of the flit. At 2.048 Gb/s the 6 cycles include such a marker beat.
 At a lower rate it costs D cycles instead of one, hence the second bound. For
 example, at 0.256 Gb/s a lone AR is on the lanes within 20 cycles, or 27 when
 a marker beat comes first.
+
+A stream packet whose first beat has no kept byte and no ``tlast`` takes the
+slow path of the stream input (see ``doc/stream.rst``). The bounds to the PHY
+then grow by 2 cycles, counted from the beat that lets the chunker cut the
+packet's first chunk.
+
+A response that the memory returns within a few cycles of its request is
+usually not on an idle link. Taking the request out of its receive queue moves
+a freed count, and the NULL flit that carries the new credit block may not be
+left out. Below 2.048 Gb/s each such NULL that the PHY takes between the
+response's first cycle of valid and its flit adds up to D cycles. Behind one
+such NULL a response is on the lanes within 6 + 2 x (D - 1) + D cycles, or
+6 + 3 x (D - 1) + D when a marker beat is taken on the way (28 or 35 at
+0.256 Gb/s). At 2.048 Gb/s the flit register frees at every beat, so the NULL
+costs nothing and a response keeps to 6 cycles. The latency tests measure
+responses only at 2.048 Gb/s.
+
 Stream goodput is at least 95% of payload capacity for packets of 1 KB and
 longer, at every lane width and at 0.512 and 2.048 Gb/s per lane.
