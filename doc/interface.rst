@@ -8,9 +8,7 @@ is seen at the ports, on the lanes and in the registers. It is written so that
 the block can be verified from it alone.
 
 Everything runs on one clock, the adapter clock (64 MHz, 15.625 ns), and every
-port is synchronous to its rising edge. Inside the block the RAM wrappers
-launch the SRAM macro inputs on the falling edge, so the duty cycle of the
-clock must stay close to the 50% that the timing constraints assume. Byte and
+port is synchronous to its rising edge (see `Port timing`_). Byte and
 bit numbering is little-endian throughout: byte ``i`` of a vector is bits
 ``[8i+7:8i]``, and bit ``b`` of a byte string is bit ``b mod 8`` of byte
 ``b div 8``.
@@ -104,6 +102,34 @@ a last beat with ``tkeep`` 0x3F_FFFF.
 
 The message ports carry one 64-bit word per transfer, and messages arrive at
 the far ``msg_out`` in the order they were taken at ``msg_in``.
+
+Port timing
+~~~~~~~~~~~
+
+The block is timed with the budget below at every port, and the logic outside
+it, the PHY included, must keep within the same budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - ports
+     - assumed
+   * - ``clk``
+     - 15.625 ns period (64 MHz), exactly 50% duty cycle, no jitter or uncertainty
+   * - every input but ``clk``, ``rst_n`` included
+     - input delay at most 4.688 ns (30% of the period) and at least 0 ns, so an input settles within 4.688 ns of the rising edge that launches it and holds until the next one
+   * - every output
+     - output delay at most 4.688 ns and at least 0 ns, so an output is valid 4.688 ns before the edge that captures it, and the capturing logic must need no hold time after that edge
+   * - every port
+     - ideal transitions (no driving cell and no load)
+   * - ``apb_pslverr``
+     - combinational from ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata`` and ``apb_pstrb``, which leaves 6.25 ns inside the block between the two budgets. No other output depends on an input in the same cycle
+
+The RAM wrappers copy every SRAM macro input on the falling edge of ``clk``,
+so those paths have half a cycle, and any duty-cycle error or jitter of the
+clock comes out of their slack. ``rst_n`` is asserted asynchronously, but its
+release is timed against the rising edge like any other input.
 
 Flits
 -----
