@@ -226,11 +226,6 @@ Known weaknesses:
   in `table_write_recovery`). The specification does not say whether those
   beats count, so firmware that reads the counters as a line error rate
   should read them across ACTIVE periods only.
-- The specification leaves open, and the tests avoid: whether a partially
-  strobed APB write is refused on the written data or the merged value; whose
-  `WIDTH_CAP` rules a direction when the two sides differ; what `UP` does in
-  TRAIN or RECOVERY; when `MARKER_INTERVAL` and `CREDIT_INTERVAL` writes take
-  effect while ACTIVE; and the fine points of the marker error count.
 - Stream packets of 256 bytes reach about 94% of payload capacity (the
   target applies from 1 KB).
 - `ber_marker_window` is the longest gate run, about 180 s of CPU time.
