@@ -8,9 +8,7 @@ is seen at the ports, on the lanes and in the registers. It is written so that
 the block can be verified from it alone.
 
 Everything runs on one clock, the adapter clock (64 MHz, 15.625 ns), and every
-port is synchronous to its rising edge. Inside the block the RAM wrappers
-launch the SRAM macro inputs on the falling edge, so the duty cycle of the
-clock must stay close to the 50% that the timing constraints assume. Byte and
+port is synchronous to its rising edge (see `Port timing`_). Byte and
 bit numbering is little-endian throughout: byte ``i`` of a vector is bits
 ``[8i+7:8i]``, and bit ``b`` of a byte string is bit ``b mod 8`` of byte
 ``b div 8``.
@@ -104,6 +102,34 @@ a last beat with ``tkeep`` 0x3F_FFFF.
 
 The message ports carry one 64-bit word per transfer, and messages arrive at
 the far ``msg_out`` in the order they were taken at ``msg_in``.
+
+Port timing
+~~~~~~~~~~~
+
+The block is timed with the budget below at every port, and the logic outside
+it, the PHY included, must keep within the same budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - ports
+     - assumed
+   * - ``clk``
+     - 15.625 ns period (64 MHz), exactly 50% duty cycle, no jitter or uncertainty
+   * - every input but ``clk``, ``rst_n`` included
+     - input delay at most 4.688 ns (30% of the period) and at least 0 ns, so an input settles within 4.688 ns of the rising edge that launches it and holds until the next one
+   * - every output
+     - output delay at most 4.688 ns and at least 0 ns, so an output is valid 4.688 ns before the edge that captures it, and the capturing logic must need no hold time after that edge
+   * - every port
+     - ideal transitions (no driving cell and no load)
+   * - ``apb_pslverr``
+     - combinational from ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``, ``apb_pwdata`` and ``apb_pstrb``, which leaves 6.25 ns inside the block between the two budgets. No other output depends on an input in the same cycle
+
+The RAM wrappers copy every SRAM macro input on the falling edge of ``clk``,
+so those paths have half a cycle, and any duty-cycle error or jitter of the
+clock comes out of their slack. ``rst_n`` is asserted asynchronously, but its
+release is timed against the rising edge like any other input.
 
 Flits
 -----
@@ -654,6 +680,13 @@ failures, whatever they deliver (zero words included), and the link goes to
 RECOVERY and degrades or goes DOWN by the rules above. Only every good lane
 failing within one marker period looks like a peer that went DOWN.
 
+``ura_link_up`` with the latched FEC mode is ignored in TRAIN, DESKEW, CONFIG
+and RECOVERY. The receiver reads ``WIDTH_CAP`` and ``SPARE_MASK`` until it
+leaves TRAIN or RECOVERY, so values written before then still apply.
+``CREDIT_INTERVAL`` acts at once. ``MARKER_INTERVAL`` acts at once on the
+framing of both directions of a side, so a change while the link is up breaks
+the link. Firmware writes it only while the link is DOWN.
+
 
 Retry
 -----
@@ -799,15 +832,17 @@ Registers
 ---------
 
 Registers are 32 bits wide on the APB port. Reads of reserved bits return zero,
-and writes to them are ignored. Every access completes with zero wait states,
-and PSLVERR is given only in the cases below.
+and writes to them are ignored. Address bits ``apb_paddr[1:0]`` are ignored,
+so an access to 0x006 reaches ``LINK_CTRL`` like one to 0x004, without
+PSLVERR. Every access completes with zero wait states, and PSLVERR is given
+only in the cases below.
 
 A write changes only the bytes whose ``apb_pstrb`` bit is set and keeps the
 others, so ``UP``, ``DOWN`` and the ``IRQ_STATUS`` bits act only in strobed
-bytes. A counter is cleared by any write to it, whatever the strobes. For
-example, a ``LINK_CTRL`` write with ``apb_pstrb`` 0x1 takes ``UP``, ``DOWN``,
-``WIDTH_CAP`` and ``SPARE_MASK`` from byte 0 and keeps ``FEC``, which sits in
-byte 1.
+bytes. For example, a ``LINK_CTRL`` write with ``apb_pstrb`` 0x1 takes ``UP``,
+``DOWN``, ``WIDTH_CAP`` and ``SPARE_MASK`` from byte 0 and keeps ``FEC``, which
+sits in byte 1. A counter is cleared by any write to it, whatever the strobes.
+Only reset and a write clear a counter.
 
 .. list-table::
    :header-rows: 1
@@ -831,7 +866,7 @@ byte 1.
    * - ``PRS_CTRL`` write with ``LEN_BASE`` over 58, or with ``VALID`` set and ``CHAN`` 7
      - yes
      - none
-   * - ``MARKER_INTERVAL`` write of a value below 4
+   * - ``MARKER_INTERVAL`` write whose value, after the byte strobes merge, is below 4
      - yes
      - none
    * - any other read or write
@@ -857,7 +892,7 @@ byte 1.
    * - 0x008
      - ``LINK_STATUS``
      - RO
-     - [2:0] ``STATE``, [5:4] ``TX_WIDTH``, [7:6] ``RX_WIDTH``, [8] ``FEC`` latched, [9] ``RX_REVERSED``
+     - [2:0] ``STATE``, [5:4] ``TX_WIDTH``, [7:6] ``RX_WIDTH`` (both coded as ``WIDTH_CAP``: 0 for 16, 1 for 8, 2 for 4 lanes), [8] ``FEC`` latched, [9] ``RX_REVERSED``
    * - 0x00C
      - ``LANE_GOOD``
      - RO
@@ -889,7 +924,7 @@ byte 1.
    * - 0x028
      - ``MARKER_INTERVAL``
      - RW
-     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256. A write below 4 is refused
+     - [9:0] flit beats between markers, bits 1:0 read zero. Reset 256
    * - 0x02C
      - ``CREDIT_INTERVAL``
      - RW
@@ -897,7 +932,7 @@ byte 1.
    * - 0x030
      - ``MARKER_ERR_LIMIT``
      - RW
-     - [7:0] marker check failures in a window of 64 markers that mark a lane failed. Reset 32
+     - [7:0] marker check failures in a window of 64 markers that mark a lane failed. Windows start at the first marker after CONFIG, and a marker beat that carries the peer's training words does not count toward the limit. Reset 32
    * - 0x034
      - ``TRAIN_TIMEOUT``
      - RW
@@ -913,7 +948,7 @@ byte 1.
    * - 0x0C8 + 4l
      - ``LANE_MARKER_ERR[l]``
      - RO, write clears
-     - marker check failures on physical lane ``l``
+     - marker check failures on physical lane ``l``. A marker beat that carries training words, because the peer entered RECOVERY, adds one on every good lane
    * - 0x110 to 0x11C
      - drop counters
      - RO, write clears
@@ -941,6 +976,14 @@ FEC off, and whose CRC then failed. ``FEC_CORR_WAYn`` counts every flit in which
 way n was corrected, including one that is then dropped for another way or for
 its CRC.
 
+``CRC_ERR``, ``FEC_UNCORR``, ``FEC_CORR_WAYn``, ``LANE_CORR[l]`` and
+``NAK_SENT`` are exact only across ACTIVE periods, because a receiver learns of
+a recovery only at a marker beat. When a marker beat starts a recovery, up to
+two flits behind it are already in the receive pipeline, and they are still
+decoded and counted. A side that is still ACTIVE decodes its peer's training
+words as flits until its next marker beat, counts them as damaged and answers
+them with a NAK.
+
 Firmware calls
 --------------
 
@@ -965,6 +1008,12 @@ testbench has tasks of the same names and arguments.
 For example, ``ura_parse_entry(4, 2, 4, 17)`` sets field 2 of the W partial
 slot in state 0 to 17 bits at slot bit 4.
 
+``ura_link_up`` with another FEC mode while the link is up restarts the link
+at once, which leaves no time in DOWN to rewrite the stream entries of the
+parser table for the new mode. To change the FEC mode, call ``ura_link_down``,
+rewrite the stream entries for the new mode, then call ``ura_link_up``, on
+each side.
+
 Latency and throughput
 ----------------------
 
@@ -974,6 +1023,11 @@ the flit that carries it. The latency from the PHY is counted from the cycle
 the last lane word of that flit is on ``phy_rx_data`` to the first cycle of
 valid at the far port. Both apply to a lone transfer on an idle link with FEC
 on at 16 lanes, for every record kind.
+
+The link is idle for a transfer when, from its first cycle of valid until the
+PHY takes the first beat of its flit, the side sends no flit ahead of that one
+but NULLs that may be left out (see `Retry`_). For a stream, the bounds apply
+to a packet whose first beat holds a kept byte or ``tlast``.
 
 .. list-table::
    :header-rows: 1
@@ -996,5 +1050,22 @@ first beat of the flit. At 2.048 Gb/s the 6 cycles include such a marker beat.
 At a lower rate it costs D cycles instead of one, hence the second bound. For
 example, at 0.256 Gb/s a lone AR is on the lanes within 20 cycles, or 27 when
 a marker beat comes first.
+
+A stream packet whose first beat has no kept byte and no ``tlast`` takes the
+slow path of the stream input (see ``doc/stream.rst``). The bounds to the PHY
+then grow by 2 cycles, counted from the beat that lets the chunker cut the
+packet's first chunk.
+
+A response that the memory returns within a few cycles of its request is
+usually not on an idle link. Taking the request out of its receive queue moves
+a freed count, and the NULL flit that carries the new credit block may not be
+left out. Below 2.048 Gb/s each such NULL that the PHY takes between the
+response's first cycle of valid and its flit adds up to D cycles. Behind one
+such NULL a response is on the lanes within 6 + 2 x (D - 1) + D cycles, or
+6 + 3 x (D - 1) + D when a marker beat is taken on the way (28 or 35 at
+0.256 Gb/s). At 2.048 Gb/s the flit register frees at every beat, so the NULL
+costs nothing and a response keeps to 6 cycles. The latency tests measure
+responses only at 2.048 Gb/s.
+
 Stream goodput is at least 95% of payload capacity for packets of 1 KB and
 longer, at every lane width and at 0.512 and 2.048 Gb/s per lane.

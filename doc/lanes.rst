@@ -89,6 +89,8 @@ A recovering side that finds the fresh-start flag in the peer record, or whose r
 It drives ``lan_all_down`` for one cycle while its state machine stays in CONFIG, sets its own fresh-start flag and carries on as a fresh start.
 The check on ``rty_lan_peer_ok`` is made once, one cycle after the first peer record arrives, because the retry window is stable then.
 The fresh-start flag is watched until we leave CONFIG, and the peer-seen bit is only set after that first look, so the peer always sees our fresh-start flag no later than our peer-seen bit.
+A side that restarts on the peer's fresh-start flag may go ACTIVE on a peer record it received before the restart, without having sent its own fresh-start flag.
+That is safe, because the peer has restarted too.
 
 For example, side A starts a recovery and, before B has followed, firmware takes A DOWN and straight up again.
 B, already in RECOVERY, locks on A's fresh training words, finds A's fresh-start flag in CONFIG, takes the DOWN actions for one cycle and comes up fresh.
@@ -126,7 +128,7 @@ Lane health
 The receiver checks every marker on every good lane, spares included, and keeps a health record per lane.
 A lane is marked failed when one of the following happens.
 
-* More than ``csr_all_cfg.marker_err_limit`` marker check failures fall in one window of 64 markers. The count restarts at every window. At a bit error rate of 1e-5 a healthy lane fails about 8% of its checks, about 5 in a window, far below the reset limit of 32.
+* More than ``csr_all_cfg.marker_err_limit`` marker check failures fall in one window of 64 markers. Windows start at the first marker after CONFIG, and the count restarts at every window. A marker beat that carries the peer's training words on 3 or more lanes (the peer entered RECOVERY) pulses ``marker_err`` on every good lane, but it does not count toward the limit. At a bit error rate of 1e-5 a healthy lane fails about 8% of its checks, about 5 in a window, far below the reset limit of 32.
 * Two marker beats in a row carry no marker on the lane (a stuck or dead lane).
 * The lane loses lock, which means its deskew FIFO is empty while another good lane holds 6 words. Such a lane holds up every aligned read, so we ask for a recovery even when the lane is out of use.
 
@@ -244,7 +246,7 @@ The layout is as follows, and every bit not listed is zero.
    * - 10
      - peer record received
    * - 12:11
-     - width the peer must send us, coded as ``ura_width_e``
+     - width the peer must send us, a ``ura_width_e`` coded as ``WIDTH_CAP`` (0 for 16, 1 for 8, 2 for 4 lanes)
    * - 33:16
      - lanes the peer may use, bit t for the peer's transmit lane t
    * - 8c+55:8c+48
