@@ -223,9 +223,8 @@ Known weaknesses:
 - The error counters move during a recovery on a clean channel: the side
   still ACTIVE decodes its peer's training words as flits until its next
   marker beat (for example `FEC_UNCORR` 228 on one side after four recoveries
-  in `table_write_recovery`). The specification does not say whether those
-  beats count, so firmware that reads the counters as a line error rate
-  should read them across ACTIVE periods only.
+  in `table_write_recovery`). The interface counts those beats, so the error
+  counters give a line error rate only when read across ACTIVE periods.
 - Stream packets of 256 bytes reach about 94% of payload capacity (the
   target applies from 1 KB).
 - `ber_marker_window` is the longest gate run, about 180 s of CPU time.
