@@ -505,7 +505,10 @@ slots over several words so that it runs the whole sequencer: multi-word
 programs, both outcomes of the compare-branch with the hold register behind a
 taken one, every field op, and field inserts written after the slot has been
 placed. It is also meant as a worked example for new formats. Stream chunks
-use the default programs, so stream records still take one cycle each.
+use the default programs, so stream records still take one cycle each. The
+set misses the idle-link latency bound to the PHY because of its multi-cycle
+programs, and its figures are under Latency and throughput in the interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -834,11 +837,11 @@ while a block is due.
        (``make unit UNIT=fmtprs``)
      - pass, 800 records of each random image in each FEC mode, one to
        seven words a record
-   * - ``latency_all_kinds`` seed 1 on the sequenced build
+   * - ``latency_all_kinds`` seeds 1 and 2 on the sequenced build
        (``make test TEST=latency_all_kinds FORMAT=seq``)
-     - to the PHY: AR and AW 9 cycles, partial W 8, message of the upper
-       kind 7, R and B 6, stream 5. PHY to valid 7 cycles, 8 for a second slot
-       of a flit
+     - fails on the latency bound, a known issue. To the PHY: AR and AW 9
+       cycles, partial W 8, message of the upper kind 7, R and B 6, stream 5.
+       PHY to valid 7 cycles, 8 for a stream chunk and a second slot of a flit
    * - ``latency_all_kinds`` seed 1 on the default and dense builds, after the
        ROM parameter was added
      - pass, worst 6 cycles to the PHY and 8 from the PHY to valid in both

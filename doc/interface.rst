@@ -996,5 +996,48 @@ first beat of the flit. At 2.048 Gb/s the 6 cycles include such a marker beat.
 At a lower rate it costs D cycles instead of one, hence the second bound. For
 example, at 0.256 Gb/s a lone AR is on the lanes within 20 cycles, or 27 when
 a marker beat comes first.
+
+The default and dense format sets meet both bounds at every lane rate. The
+sequenced set meets the bound from the PHY but not the one to the PHY, because
+most of its programs take more than one cycle in the formatter, one a word and
+one more for the bubble after a taken branch. A record whose program takes n
+cycles reaches the PHY n - 1 cycles later than a one-word record, which takes
+5 cycles at 2.048 Gb/s. The budget of 6 leaves one spare cycle, and a marker
+beat on the way uses it too. So at 2.048 Gb/s a one-word program meets the
+bound in every case, a two-cycle program only when no marker beat is taken on
+the way, and a longer one never. Note that a message with data bits 63:32 set
+has two words on its path but takes three cycles. The sequenced set gives the
+figures below (``make test TEST=latency_all_kinds SEED=1 FORMAT=seq``, the
+same on seeds 1 and 2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - record, sequenced set
+     - cycles in the formatter
+     - to the PHY at 2.048 Gb/s
+   * - AR, AW
+     - 5
+     - 9
+   * - W with a strobe clear
+     - 4
+     - 8
+   * - message with data bits 63:32 set
+     - 3
+     - 7
+   * - R, B
+     - 2
+     - 6
+   * - W with all strobes, stream chunk
+     - 1
+     - 5
+
+At a beat every 2, 4 and 8 cycles a lone AR of the sequenced set takes 10, 14
+and 22 cycles to the PHY (bounds 8, 12 and 20), and 10, 14 and 30 when a
+marker beat is taken on the way (bounds 9, 15 and 27). A lone message stays
+within its bounds at these rates. From the PHY the sequenced set takes 7
+cycles, and 8 for a stream chunk and for the second slot of a flit, as the
+default set does.
+
 Stream goodput is at least 95% of payload capacity for packets of 1 KB and
 longer, at every lane width and at 0.512 and 2.048 Gb/s per lane.

@@ -359,9 +359,8 @@ field to every expected AR and AW slot and gives messages their dense form.
 The regression runs only the tests in ``dv/tests/regress_seq.list`` on this
 build, seeds 1 and 2 of the
 read, write, stream, message, bit error and lane-degrade tests and seed 1 of
-``latency_all_kinds``. That test holds the default and dense sets to the
-latency targets and only prints the figures of the sequenced set, whose
-address programs take five words.
+``latency_all_kinds``. That test holds every set to the same latency targets,
+and on this build it fails as a listed known issue.
 
 Formatter and parser testbench
 ------------------------------
@@ -1302,9 +1301,15 @@ Test plan
        valid (target 8), four probes timed at a marker beat. Then an AR and a
        message offered 0 to 3 cycles apart at 1.024 and 0.512 Gb/s until four
        pairs have shared a flit, for the receive latency of a second slot
-     - passes, every kind 5 cycles to the PHY (6 at a marker beat), stream
-       8 from it behind the stream output's input slice and every other kind
-       7, the second slot 8
+       (target 8). Then lone ARs and messages at a beat every 2, 4 and 8
+       cycles, half just after a marker beat and half just before one, against
+       the bounds of the interface specification. Every figure is printed as
+       a ``METRIC`` line, and the test then fails on the largest miss, the
+       first one found on a tie
+     - default and dense builds pass, every kind 5 cycles to the PHY (6 at a
+       marker beat), stream 8 from it behind the stream output's input slice
+       and every other kind 7, the second slot 8. The sequenced build fails,
+       a known issue, with AR and AW 9 cycles to the PHY
    * - ``csr_access``
      - every register against its reset value on both adapters, unmapped
        addresses answered with PSLVERR with the link DOWN and ACTIVE,

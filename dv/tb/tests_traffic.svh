@@ -820,6 +820,24 @@ endtask
 localparam int SECOND_SLOT_PAIRS = 4;
 localparam int SECOND_SLOT_PROBES = 96;
 
+// Worst figure of each probed kind, and the largest miss of a bound. Ties
+// keep the first miss found, so the failure line does not move with the seed.
+int latency_kind_tx[string];
+int latency_kind_rx[string];
+int latency_misses;
+int latency_worst_excess;
+string latency_worst_miss;
+
+function automatic void latency_bound(string figure, int cycles, int bound);
+  if (cycles > bound) begin
+    latency_misses++;
+    if (cycles - bound > latency_worst_excess) begin
+      latency_worst_excess = cycles - bound;
+      latency_worst_miss = $sformatf("%s %0d cycles, target %0d", figure, cycles, bound);
+    end
+  end
+endfunction
+
 // One probe: the near port's valid cycle, the far port's valid cycle, and
 // the flit that carried the slot
 task automatic latency_probe(string kind, int dir, int chan, longint unsigned near_cycle,
@@ -839,6 +857,12 @@ task automatic latency_probe(string kind, int dir, int chan, longint unsigned ne
            rx_cycles);
   if (check_tx && tx_cycles > worst_tx) worst_tx = tx_cycles;
   if (rx_cycles > worst_rx) worst_rx = rx_cycles;
+  if (check_tx && (!latency_kind_tx.exists(kind) || tx_cycles > latency_kind_tx[kind])) begin
+    latency_kind_tx[kind] = tx_cycles;
+  end
+  if (!latency_kind_rx.exists(kind) || rx_cycles > latency_kind_rx[kind]) begin
+    latency_kind_rx[kind] = rx_cycles;
+  end
 endtask
 
 task automatic arm_slot(int dir, int chan);
@@ -935,29 +959,26 @@ task automatic rate_latency(int divider);
   $display("METRIC latency_rx_divider%0d %0d cycles, target %0d", divider, worst_rate_rx,
            rx_bound);
 
-  // The sequenced set is measured only, as in latency_all_kinds
-  if (FORMAT == ura_fmt_rom_pkg::FMT_SET_SEQ) return;
-  if (worst_clear_tx > tx_bound) begin
-    tb_fail($sformatf("transmit latency %0d cycles at rate divider %0d, target %0d",
-                      worst_clear_tx, divider, tx_bound));
-  end
-  if (worst_marker_tx > marker_bound) begin
-    tb_fail($sformatf("transmit latency %0d cycles next to a marker at rate divider %0d, target %0d",
-                      worst_marker_tx, divider, marker_bound));
-  end
-  if (worst_rate_rx > rx_bound) begin
-    tb_fail($sformatf("receive latency %0d cycles at rate divider %0d, target %0d",
-                      worst_rate_rx, divider, rx_bound));
-  end
+  latency_bound($sformatf("to the PHY at rate divider %0d", divider), worst_clear_tx, tx_bound);
+  latency_bound($sformatf("to the PHY next to a marker at rate divider %0d", divider),
+                worst_marker_tx, marker_bound);
+  latency_bound($sformatf("from the PHY at rate divider %0d", divider), worst_rate_rx, rx_bound);
 endtask
 
 task automatic test_latency_all_kinds();
-  int worst_tx, worst_rx, worst_second_rx;
+  string kinds[7] = '{"AR", "R", "AW", "W", "B", "stream", "message"};
+  int worst_tx, worst_rx, worst_pair_rx, worst_second_rx;
   int second_slots;
   worst_tx = 0;
   worst_rx = 0;
+  worst_pair_rx = 0;
   worst_second_rx = 0;
   second_slots = 0;
+  latency_kind_tx.delete();
+  latency_kind_rx.delete();
+  latency_misses = 0;
+  latency_worst_excess = 0;
+  latency_worst_miss = "";
   for (int probe = 0; probe < 8; probe++) begin
     int side, peer;
     side = probe % 2;
@@ -1124,6 +1145,17 @@ task automatic test_latency_all_kinds();
     end
   end
 
+  // Full-rate figures by kind
+  foreach (kinds[k]) begin
+    string name;
+    if (!latency_kind_tx.exists(kinds[k])) tb_fail({"latency probe recorded no ", kinds[k]});
+    name = kinds[k].tolower();
+    $display("METRIC latency_tx_%s %0d cycles, target 6", name, latency_kind_tx[kinds[k]]);
+    $display("METRIC latency_rx_%s %0d cycles, target 8", name, latency_kind_rx[kinds[k]]);
+    latency_bound({kinds[k], " to the PHY"}, latency_kind_tx[kinds[k]], 6);
+    latency_bound({kinds[k], " from the PHY"}, latency_kind_rx[kinds[k]], 8);
+  end
+
   // Second slot of a flit: an AR and a message offered 0 to 3 cycles apart, in
   // either order, with a beat every second or fourth cycle. On an idle link
   // the lanes unit takes a lone slot's flit at once, so two AW records go 1 to
@@ -1209,34 +1241,29 @@ task automatic test_latency_all_kinds();
                second_slots, gap, first_kind, second_rx);
       if (second_rx > worst_second_rx) worst_second_rx = second_rx;
     end
-    if (rx_ar > worst_rx) worst_rx = rx_ar;
-    if (rx_msg > worst_rx) worst_rx = rx_msg;
+    if (rx_ar > worst_pair_rx) worst_pair_rx = rx_ar;
+    if (rx_msg > worst_pair_rx) worst_pair_rx = rx_msg;
   end
   set_rate(1);
+  if (worst_pair_rx > worst_rx) worst_rx = worst_pair_rx;
+  $display("METRIC latency_rx_pairs %0d cycles, target 8", worst_pair_rx);
+  $display("METRIC latency_rx_second_slot %0d cycles, target 8, %0d pairs in one flit",
+           worst_second_rx, second_slots);
+  latency_bound("AR and message pairs from the PHY", worst_pair_rx, 8);
+  latency_bound("second slot from the PHY", worst_second_rx, 8);
 
   // Lone records at 1.024, 0.512 and 0.256 Gb/s per lane
   for (int rate_step = 1; rate_step < 4; rate_step++) begin
     rate_latency(1 << rate_step);
   end
 
-  $display("latency worst: to PHY %0d cycles (target 6), PHY to valid %0d cycles (target 8), second slots %0d with worst %0d",
-           worst_tx, worst_rx, second_slots, worst_second_rx);
-
-  // The targets hold for the default and dense sets. The sequenced set runs
-  // programs of up to five words and is measured only.
-  if (FORMAT == ura_fmt_rom_pkg::FMT_SET_SEQ) begin
-    $display("latency of the sequenced set is measured only, no target");
-    return;
-  end
-  if (worst_tx > 6) tb_fail($sformatf("transmit latency %0d cycles, target 6", worst_tx));
-  if (worst_rx > 8) tb_fail($sformatf("receive latency %0d cycles, target 8", worst_rx));
+  $display("latency worst: to PHY %0d cycles (target 6), PHY to valid %0d cycles (target 8), second slots %0d with worst %0d, %0d figures over target",
+           worst_tx, worst_rx, second_slots, worst_second_rx, latency_misses);
   if (second_slots < SECOND_SLOT_PAIRS) begin
     tb_fail($sformatf("only %0d of %0d probes put an AR and a message in one flit, %0d wanted",
                       second_slots, SECOND_SLOT_PROBES, SECOND_SLOT_PAIRS));
   end
-  if (worst_second_rx > 8) begin
-    tb_fail($sformatf("second slot receive latency %0d cycles, target 8", worst_second_rx));
-  end
+  if (latency_misses != 0) tb_fail({"latency over target, largest miss ", latency_worst_miss});
 endtask
 
 // Idle-link latency at a beat interval of D cycles: to the PHY at most
