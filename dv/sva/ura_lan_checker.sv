@@ -37,7 +37,10 @@ module ura_lan_checker
     input logic prt_lan_fatal,
     input logic rx_ctl_too_few,
     input logic rx_ctl_peer_down,
-    input logic rx_ctl_link_lost
+    input logic rx_ctl_link_lost,
+    input logic rx_ctl_aligned,
+    input ura_lan_mask_t rx_ctl_good_lanes,
+    input ura_lan_mask_t rx_ctl_locked_lanes
 );
 
   ura_link_state_e state_prev_q;
@@ -178,6 +181,24 @@ module ura_lan_checker
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rx_fifo_overflow == '0);
 
+  // Lane set in DESKEW: it never grows, and until we are aligned every lane
+  // of it was locked in the cycle before
+  logic deskew_held;
+
+  assign deskew_held = (ctl_state == URA_LINK_DESKEW) && (state_prev_q == URA_LINK_DESKEW);
+
+  a_deskew_set_shrinks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deskew_held |-> (rx_ctl_good_lanes & ~$past(rx_ctl_good_lanes)) == '0);
+
+  a_deskew_set_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deskew_held && !rx_ctl_aligned |-> (rx_ctl_good_lanes & ~$past(rx_ctl_locked_lanes)) == '0);
+
+  c_deskew_lane_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      deskew_held && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
+
   // Causes of DOWN, each on its own
   logic down_step;
 
@@ -200,6 +221,10 @@ module ura_lan_checker
 
   c_down_too_few_lanes :
   cover property (@(posedge clk) disable iff (!rst_n) down_step && ctl_locking && rx_ctl_too_few);
+
+  c_down_too_few_deskew :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      down_step && (ctl_state == URA_LINK_DESKEW) && rx_ctl_too_few);
 
   c_down_peer_notice :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -254,5 +279,86 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .prt_lan_fatal(prt_lan_fatal),
     .rx_ctl_too_few(rx_ctl_too_few),
     .rx_ctl_peer_down(rx_ctl_peer_down),
-    .rx_ctl_link_lost(rx_ctl_link_lost)
+    .rx_ctl_link_lost(rx_ctl_link_lost),
+    .rx_ctl_aligned(rx_ctl_aligned),
+    .rx_ctl_good_lanes(rx_ctl_good_lanes),
+    .rx_ctl_locked_lanes(rx_ctl_locked_lanes)
+);
+
+// Lock watch of one receive lane. We follow the beat count from the word that
+// locked the lane and count the ticks of the lane set without a live word on
+// our own, and the lane must unlock exactly when that count reaches the limit.
+module ura_lan_rx_lane_checker
+  import ura_pkg::*;
+  import ura_lan_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input ura_lan_word_t lane_word_r1,
+    input logic lane_valid_r1,
+    input logic lock_clear,
+    input logic watch_enable,
+    input logic watch_tick,
+    input logic locked
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the CRC is checked on the whole word
+  ura_lan_ctl_word_t word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ura_lan_index_t lane_q;
+  ura_lan_count_t expect_q;
+  logic live;
+  logic [7:0] quiet_q;
+
+  assign word = lane_word_r1;
+  assign live = lane_valid_r1 && ((word.tag == URA_LAN_TAG_TRAIN) ||
+      (word.tag == URA_LAN_TAG_DESKEW)) && ura_lan_crc_ok(lane_word_r1) && (word.lane == lane_q) &&
+      (word.count == expect_q);
+
+  // Expected lane number and count, from the word that locked the lane on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_q   <= '0;
+      expect_q <= '0;
+    end else if (!locked && lane_valid_r1) begin
+      lane_q   <= word.lane;
+      expect_q <= word.count + 1'b1;
+    end else if (locked && watch_enable && lane_valid_r1) begin
+      expect_q <= expect_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (!locked || !watch_enable || live) begin
+      quiet_q <= '0;
+    end else if (watch_tick && (quiet_q != '1)) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  a_watch_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      locked && watch_enable && (quiet_q >= 8'(URA_LAN_MISS_LIMIT)) |=> !locked);
+
+  a_watch_keeps_live_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      locked && watch_enable && !lock_clear && (quiet_q < 8'(URA_LAN_MISS_LIMIT)) |=> locked);
+
+  c_watch_unlock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      locked && watch_enable && !live && watch_tick && (quiet_q == 8'(URA_LAN_MISS_LIMIT - 1)));
+
+endmodule
+
+bind ura_lan_rx_lane ura_lan_rx_lane_checker u_ura_lan_rx_lane_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lane_word_r1(lane_word_q),
+    .lane_valid_r1(lane_valid_q),
+    .lock_clear(lock_clear),
+    .watch_enable(watch_enable),
+    .watch_tick(watch_tick),
+    .locked(locked_q)
 );

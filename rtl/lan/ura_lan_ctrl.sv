@@ -80,6 +80,8 @@ module ura_lan_ctrl
   logic [URA_LAN_TIMER_BITS-1:0] timer_q;
   logic training;
   logic locking;
+  logic settling;
+  logic too_few;
   logic timeout;
   logic fec_mismatch;
   logic config_done;
@@ -104,6 +106,10 @@ module ura_lan_ctrl
 
   assign locking = (state_q == URA_LINK_TRAIN) || (state_q == URA_LINK_RECOVERY);
   assign training = locking || (state_q == URA_LINK_DESKEW) || (state_q == URA_LINK_CONFIG);
+  // The receiver can lose lanes until it is aligned, so fewer than 4 usable
+  // lanes ends DESKEW as well as TRAIN and RECOVERY
+  assign settling = locking || (state_q == URA_LINK_DESKEW);
+  assign too_few = settling && rx_ctl_too_few;
   assign timeout = training && (csr_all_cfg.train_timeout != '0) &&
       (timer_q >= csr_all_cfg.train_timeout);
   assign fec_mismatch = (state_q == URA_LINK_CONFIG) && have_peer_q &&
@@ -113,13 +119,13 @@ module ura_lan_ctrl
   // because flit payload could mimic notice words.
   assign peer_down = training && rx_ctl_peer_down;
   assign go_down = csr_all_cfg.link_down_req || prt_lan_fatal || timeout || fec_mismatch ||
-      fec_change || (locking && rx_ctl_too_few) || peer_down ||
+      fec_change || too_few || peer_down ||
       ((state_q == URA_LINK_ACTIVE) && rx_ctl_link_lost);
   // Only a DOWN reached while training is announced. From ACTIVE the peer
   // sees our markers stop, a firmware request needs no notice, and a peer
   // restarted at once must not be taken down by one.
   assign notice_due = training && !csr_all_cfg.link_down_req && !fec_change && !prt_lan_fatal &&
-      !peer_down && (timeout || fec_mismatch || (locking && rx_ctl_too_few));
+      !peer_down && (timeout || fec_mismatch || too_few);
   assign go_recovery = rx_ctl_lane_failed || rx_ctl_peer_recovery || up_rise;
 
   // Next state

@@ -32,6 +32,18 @@ package ura_lan_pkg;
   localparam int unsigned URA_LAN_MIN_LANES = 4;
   localparam int unsigned URA_LAN_FRESH_BIT = 17;
 
+  // A locked lane drops out after this many set ticks without a live word.
+  // Lanes of one beat arrive over at most 4 cycles, so a live lane misses at
+  // most 3 ticks between two of its words and tolerates three damaged words
+  // in a row.
+  localparam int unsigned URA_LAN_MISS_LIMIT = 16;
+  localparam int unsigned URA_LAN_MISS_BITS = $clog2(URA_LAN_MISS_LIMIT + 1);
+
+  // Cycles from a lane leaving the set in DESKEW until the use mask, width
+  // and lane map registers all hold the new set
+  localparam int unsigned URA_LAN_REMAP_CYCLES = 4;
+  localparam int unsigned URA_LAN_REMAP_BITS = $clog2(URA_LAN_REMAP_CYCLES + 1);
+
   // Link-down notice: beats sent and words in a row that a lane needs to see,
   // both on top of one marker interval
   localparam int unsigned URA_LAN_NOTICE_BEATS = 16;

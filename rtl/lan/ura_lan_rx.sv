@@ -68,6 +68,8 @@ module ura_lan_rx
   ura_lan_mask_t fifo_pop;
   ura_lan_mask_t fifo_write_enable;
   logic locking;
+  logic watching;
+  logic watch_tick;
   logic lock_clear;
   logic fifo_clear;
   ura_lan_mask_t notice_seen;
@@ -76,11 +78,15 @@ module ura_lan_rx
   logic peer_down_q;
 
   // Lock state
+  ura_lan_mask_t locked_any;
+  logic ever_locked_q;
   ura_lan_index_t straight_count;
   ura_lan_index_t reversed_count;
   logic orient_reversed;
   ura_lan_mask_t lock_mask;
   ura_lan_mask_t lock_mask_q;
+  ura_lan_mask_t first_lane;
+  logic set_beat;
   logic [URA_LAN_FEW_BITS-1:0] few_beats_q;
   logic [URA_LAN_FEW_BITS-1:0] few_limit;
   logic few_waited;
@@ -88,6 +94,10 @@ module ura_lan_rx
   logic too_few_q;
   logic reversed_q;
   ura_lan_mask_t good_lanes_q;
+  ura_lan_mask_t set_lanes;
+  logic lane_dropped;
+  logic [URA_LAN_REMAP_BITS-1:0] remap_q;
+  logic remapping;
   ura_lan_mask_t read_lanes;
   ura_lan_mask_t use_next;
   ura_lan_mask_t use_lanes_q;
@@ -168,8 +178,9 @@ module ura_lan_rx
   assign notice_length = URA_LAN_NOTICE_BITS'(csr_rx_marker_interval) +
       URA_LAN_NOTICE_BITS'(URA_LAN_NOTICE_WORDS);
   assign locking = (ctl_rx_state == URA_LINK_TRAIN) || (ctl_rx_state == URA_LINK_RECOVERY);
+  assign watching = locking || aligning;
   assign lock_clear = (ctl_rx_state == URA_LINK_DOWN) || ctl_rx_relock;
-  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking || align_flush;
+  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking || align_flush || remapping;
   assign read_lanes = good_lanes_q & ~failed;
   assign fifo_write_enable = (ctl_rx_state == URA_LINK_DESKEW) ||
       (ctl_rx_state == URA_LINK_CONFIG) || (ctl_rx_state == URA_LINK_ACTIVE) ? read_lanes : '0;
@@ -184,6 +195,8 @@ module ura_lan_rx
         .phy_rx_valid(phy_rx_valid[lane]),
         .lock_clear(lock_clear),
         .lock_enable(locking),
+        .watch_enable(watching),
+        .watch_tick(watch_tick),
         .notice_enable(ctl_rx_state != URA_LINK_DOWN),
         .notice_length(notice_length),
         .fifo_clear(fifo_clear),
@@ -216,13 +229,20 @@ module ura_lan_rx
 
   assign orient_reversed = (reversed_count > straight_count);
   assign lock_mask = (orient_reversed ? locked_reversed : locked_straight) & ~failed;
+  assign locked_any = locked_straight | locked_reversed;
+
+  // Lock watch tick, any locked lane delivering a word
+  assign watch_tick = (lane_valid_r1 & locked_any) != '0;
 
   // A peer that is still ACTIVE sends flits for up to a marker period after
   // our training words reach it, and their payload can lock lanes, with the
   // locked bit set. We therefore take a lane set, or give up on one of fewer
   // than 4 lanes, only after it has held for a marker interval plus a margin,
-  // counted in beats of its lanes, by which time the peer's own training
-  // words have locked the rest.
+  // by which time the peer's own training words have locked the rest. Lanes
+  // of one beat can arrive in different cycles, so we count the words of the
+  // lowest lane of the set, one per beat.
+  assign first_lane = lock_mask & (~lock_mask + 1'b1);
+  assign set_beat = (lane_valid_r1 & first_lane) != '0;
   assign few_limit = URA_LAN_FEW_BITS'(csr_rx_marker_interval) +
       URA_LAN_FEW_BITS'(URA_LAN_FEW_MARGIN);
   assign few_waited = (few_beats_q >= few_limit);
@@ -246,13 +266,35 @@ module ura_lan_rx
       lock_mask_q <= lock_mask;
       if (lock_mask != lock_mask_q || lock_mask == '0) begin
         few_beats_q <= '0;
-      end else if (!few_waited && ((lane_valid_r1 & lock_mask) != '0)) begin
+      end else if (!few_waited && set_beat) begin
         few_beats_q <= few_beats_q + 1'b1;
       end
       locked_q <= few_waited && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
       too_few_q <= few_waited && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
       reversed_q <= orient_reversed;
       good_lanes_q <= lock_mask;
+    end else if (aligning) begin
+      good_lanes_q <= good_lanes_q & set_lanes;
+      too_few_q <= !remapping && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
+    end
+  end
+
+  // A lane that unlocks in DESKEW leaves the set for good. We rebuild the use
+  // mask, width and map, which take URA_LAN_REMAP_CYCLES to settle, and keep
+  // the FIFOs flushed until then, so alignment starts again on the new set.
+  assign set_lanes = reversed_q ? locked_reversed : locked_straight;
+  assign lane_dropped = aligning && ((good_lanes_q & ~set_lanes) != '0);
+  assign remapping = lane_dropped || (remap_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remap_q <= '0;
+    end else if (!aligning) begin
+      remap_q <= '0;
+    end else if (lane_dropped) begin
+      remap_q <= URA_LAN_REMAP_BITS'(URA_LAN_REMAP_CYCLES);
+    end else if (remap_q != '0) begin
+      remap_q <= remap_q - 1'b1;
     end
   end
 
@@ -277,7 +319,7 @@ module ura_lan_rx
     if (!rst_n) begin
       use_lanes_q <= '0;
       width_q <= URA_WIDTH_16;
-    end else if (locking) begin
+    end else if (locking || remapping) begin
       use_lanes_q <= use_next;
       width_q <= ura_lan_pick_width(use_count, csr_rx_width_cap);
     end
@@ -286,7 +328,7 @@ module ura_lan_rx
   ura_lan_map u_map (
       .clk(clk),
       .rst_n(rst_n),
-      .map_load(locking),
+      .map_load(locking || remapping),
       .map_use_lanes(use_lanes_q),
       .map_width(width_q),
       .map_physical(map_physical),
@@ -325,7 +367,9 @@ module ura_lan_rx
 
   // Link-down notice from the peer on at least three lanes. While locking we
   // take it only once a lane has locked, because until the peer follows us
-  // into RECOVERY it may still send flit payload.
+  // into RECOVERY it may still send flit payload. Lanes unlock again when the
+  // notice words start, so we remember that one has locked since the last
+  // lock clear.
   always_comb begin
     notice_lanes = '0;
     for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
@@ -335,10 +379,20 @@ module ura_lan_rx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ever_locked_q <= 1'b0;
+    end else if (lock_clear) begin
+      ever_locked_q <= 1'b0;
+    end else if (locked_any != '0) begin
+      ever_locked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       peer_down_q <= 1'b0;
     end else begin
       peer_down_q <= (notice_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES)) &&
-          (!locking || ((locked_straight | locked_reversed) != '0));
+          (!locking || ever_locked_q);
     end
   end
 
@@ -361,7 +415,7 @@ module ura_lan_rx
   assign all_hold = &(head_hold | ~read_lanes);
   assign all_valid = &(head_valid | ~read_lanes);
   assign overfill = |(head_overfill & read_lanes);
-  assign read_fire = (aligned_q || (aligning && seek_q && all_hold)) && all_valid;
+  assign read_fire = (aligned_q || (aligning && seek_q && !remapping && all_hold)) && all_valid;
   // A bit error in a target word leaves its lane without a hold, and the others
   // overfill. We then flush every FIFO and pick a new target, because popping
   // one word a cycle cannot drain a FIFO that is written every cycle.
@@ -388,7 +442,9 @@ module ura_lan_rx
       target_q <= '0;
       aligned_q <= 1'b0;
     end else if (aligning) begin
-      if (!seek_q) begin
+      if (remapping) begin
+        seek_q <= 1'b0;
+      end else if (!seek_q) begin
         if (reference_deskew) begin
           seek_q   <= 1'b1;
           target_q <= reference_word.count + URA_LAN_ALIGN_AHEAD;

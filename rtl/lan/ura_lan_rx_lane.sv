@@ -13,6 +13,8 @@ module ura_lan_rx_lane
 
     input logic lock_clear,
     input logic lock_enable,
+    input logic watch_enable,
+    input logic watch_tick,
     input logic notice_enable,
     input logic [URA_LAN_NOTICE_BITS-1:0] notice_length,
     input logic fifo_clear,
@@ -47,8 +49,14 @@ module ura_lan_rx_lane
   /* verilator lint_off UNUSEDSIGNAL */  // the CRC is checked on the whole word
   ura_lan_ctl_word_t train_word;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic word_crc_ok;
   logic train_good;
   logic train_follows;
+  logic live_tag;
+  ura_lan_count_t next_count;
+  logic word_live;
+  logic [URA_LAN_MISS_BITS-1:0] miss_q;
+  logic watch_lost;
   logic [RunBits-1:0] run_q;
   ura_lan_index_t last_lane_q;
   ura_lan_count_t last_count_q;
@@ -94,9 +102,9 @@ module ura_lan_rx_lane
 
   // Training word lock
   assign train_word = lane_word_q;
-  assign train_good = (train_word.tag == URA_LAN_TAG_TRAIN) && ura_lan_crc_ok(
-      lane_word_q
-  ) && ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
+  assign word_crc_ok = ura_lan_crc_ok(lane_word_q);
+  assign train_good = (train_word.tag == URA_LAN_TAG_TRAIN) && word_crc_ok &&
+      ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
   assign train_follows = (run_q != '0) && (train_word.lane == last_lane_q) &&
       (train_word.count == last_count_q + 1'b1);
 
@@ -107,12 +115,14 @@ module ura_lan_rx_lane
       last_count_q <= '0;
       locked_q <= 1'b0;
       reversed_q <= 1'b0;
-    end else if (lock_clear) begin
+    end else if (lock_clear || watch_lost) begin
       run_q <= '0;
       last_lane_q <= '0;
       last_count_q <= '0;
       locked_q <= 1'b0;
       reversed_q <= 1'b0;
+    end else if (locked_q && watch_enable && lane_valid_q) begin
+      last_count_q <= next_count;
     end else if (lock_enable && lane_valid_q && !locked_q) begin
       last_lane_q  <= train_word.lane;
       last_count_q <= train_word.count;
@@ -130,14 +140,34 @@ module ura_lan_rx_lane
     end
   end
 
+  // Lock watch. A locked lane must keep delivering training or deskew words
+  // with its lane number and the beat count one above the word before, or it
+  // unlocks after URA_LAN_MISS_LIMIT ticks of the set and needs four good
+  // training words again. The predicted count advances on every valid word,
+  // so a damaged word costs one miss and the next word compares again.
+  assign live_tag = (train_word.tag == URA_LAN_TAG_TRAIN) || (train_word.tag == URA_LAN_TAG_DESKEW);
+  assign next_count = last_count_q + 1'b1;
+  assign word_live = lane_valid_q && live_tag && word_crc_ok && (train_word.lane == last_lane_q) &&
+      (train_word.count == next_count);
+  assign watch_lost = watch_enable && (miss_q == URA_LAN_MISS_BITS'(URA_LAN_MISS_LIMIT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_q <= '0;
+    end else if (!locked_q || !watch_enable || word_live || watch_lost) begin
+      miss_q <= '0;
+    end else if (watch_tick) begin
+      miss_q <= miss_q + 1'b1;
+    end
+  end
+
   // Link-down notice, the same word rules as training lock. A peer that is
   // still ACTIVE puts a marker on every lane after at most one marker interval
   // of flit beats, so a run longer than that cannot be payload. The run starts
   // again on any other word, so an old notice is forgotten once training words
   // come.
-  assign notice_good = (train_word.tag == URA_LAN_TAG_NOTICE) && ura_lan_crc_ok(
-      lane_word_q
-  ) && ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
+  assign notice_good = (train_word.tag == URA_LAN_TAG_NOTICE) && word_crc_ok &&
+      ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
   assign notice_follows = (notice_run_q != '0) && (train_word.count == notice_count_q + 1'b1);
   assign notice_seen = (notice_run_q >= notice_length);
 
@@ -160,8 +190,10 @@ module ura_lan_rx_lane
     end
   end
 
-  assign locked_straight = locked_q && !reversed_q;
-  assign locked_reversed = locked_q && reversed_q;
+  // A lane that unlocks this cycle already shows unlocked, so DESKEW never
+  // aligns on it
+  assign locked_straight = locked_q && !reversed_q && !watch_lost;
+  assign locked_reversed = locked_q && reversed_q && !watch_lost;
 
   // Deskew FIFO. An empty FIFO shows the input register as its head, so the
   // last lane of a beat costs no extra cycle.

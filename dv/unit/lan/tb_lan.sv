@@ -63,6 +63,8 @@ module tb_lan;
   logic [LANES-1:0] noisy[SIDES];
   int unsigned noise_odds[SIDES];
   logic [LANES-1:0] faulted[SIDES];
+  // Training words still to be sent with a bad CRC-8, per transmit lane
+  int unsigned train_damage[SIDES][LANES];
 
   // One bit error aimed at the next word of a kind on one lane of a direction
   localparam int unsigned TRAP_NONE = 0;
@@ -85,6 +87,7 @@ module tb_lan;
   int unsigned rx_abs[SIDES];
   logic [7:0] e_offset[SIDES];
   logic lenient;
+  int unsigned up_offset_max;
   logic noisy_data;
   int unsigned flit_mode;
 
@@ -141,6 +144,11 @@ module tb_lan;
   int unsigned mon_next_part[SIDES];
   logic [127:0] mon_rec[SIDES];
   int unsigned mon_records[SIDES];
+  // E the transmitter was given when it loaded the beat now on its lanes, and
+  // the E of the record being received. With a slow or random phy_tx_ready the
+  // last record part can leave after the side is ACTIVE and has taken flits.
+  logic [7:0] mon_loaded_e[SIDES];
+  logic [7:0] mon_record_e[SIDES];
   int unsigned mon_sub[SIDES];
   int unsigned mon_width[SIDES];
   int unsigned mon_lane_logical[SIDES][LANES];
@@ -241,6 +249,15 @@ module tb_lan;
       end
       return flit;
     end
+    if (flit_mode == 3) begin
+      // Training words with the locked bit on lanes 1 to 3, beat count n in
+      // flit n, and random words elsewhere
+      for (int word = 0; word < URA_FLIT_WORDS; word++) begin
+        flit[32*word+:32] = (word >= 1 && word <= 3) ? training_word(word, 1'b1, 8'(index)) :
+            $urandom;
+      end
+      return flit;
+    end
     kind = (flit_mode == 1) ? 8 : $urandom_range(7);
     for (int word = 0; word < URA_FLIT_WORDS; word++) begin
       case (kind)
@@ -309,6 +326,10 @@ module tb_lan;
         trap_kind[dir] = TRAP_NONE;
         trap_hit[dir]  = 1'b1;
       end
+    end
+    if (tx_ready[dir] && train_damage[dir][lane] != 0 && word[31:24] == 8'hB5) begin
+      word[0] ^= 1'b1;
+      train_damage[dir][lane]--;
     end
     if (stuck[dir][lane]) word = stuck_word[dir][lane];
     if (noisy[dir][lane] && tx_ready[dir] && ($urandom % noise_odds[dir]) == 0) begin
@@ -489,6 +510,7 @@ module tb_lan;
         end
         if (tx_ready[side]) begin
           monitor_beat(side);
+          mon_loaded_e[side] = rx_expected[side];
         end
       end
     end
@@ -535,7 +557,7 @@ module tb_lan;
     int unsigned width;
     record = mon_rec[side];
     width  = (record[12:11] == 2'd1) ? 8 : (record[12:11] == 2'd2) ? 4 : 16;
-    if (!restart_seen[side] && record[7:0] != rx_expected[side]) fail("CONFIG E differs");
+    if (!restart_seen[side] && record[7:0] != mon_record_e[side]) fail("CONFIG E differs");
     if (record[8] != mon_fec[side]) fail("CONFIG FEC mode differs");
     if (mon_fresh[side] == FRESH_SET && !record[9]) fail("CONFIG fresh start flag missing");
     if (mon_fresh[side] == FRESH_CLEAR && record[9]) fail("CONFIG fresh start flag set");
@@ -654,6 +676,7 @@ module tb_lan;
       if (part != 0 && part != mon_next_part[side]) fail("CONFIG part out of order");
       mon_parts[side][part] = words[0][23:8];
       mon_next_part[side]   = (part + 1) % 8;
+      if (part == 0) mon_record_e[side] = mon_loaded_e[side];
       if (part == 7) begin
         for (int index = 0; index < 8; index++) begin
           mon_rec[side][16*index+:16] = mon_parts[side][index];
@@ -786,6 +809,7 @@ module tb_lan;
         case (skew_mode)
           0: skew[side][lane] = 0;
           1: skew[side][lane] = $urandom_range(MAX_SKEW);
+          3: skew[side][lane] = lane % (MAX_SKEW + 1);
           default: skew[side][lane] = (lane == hot_lane) ? MAX_SKEW : 0;
         endcase
       end
@@ -808,6 +832,7 @@ module tb_lan;
       silent[side] = '0;
       noisy[side] = '0;
       faulted[side] = '0;
+      for (int lane = 0; lane < LANES; lane++) train_damage[side][lane] = 0;
       spare_enable[side] = cfg[side].spare_mask;
       for (int chan = 0; chan < URA_NUM_CHAN; chan++) own_depth[side][chan] = 8'($urandom);
     end
@@ -830,7 +855,7 @@ module tb_lan;
       rty_before[side] = rty_pulses[side];
       vc_before[side] = vc_pulses[side];
     end
-    offset = $urandom_range(40);
+    offset = $urandom_range(up_offset_max);
     traffic_check = 1'b1;
     fork
       pulse_link_up(0);
@@ -1666,6 +1691,183 @@ module tb_lan;
     checks++;
   endtask
 
+  localparam int unsigned DIE_TRAIN = 0;
+  localparam int unsigned DIE_RECOVERY = 1;
+  localparam int unsigned DIE_DESKEW = 2;
+
+  // A lane stuck at zero with its valid high, or silent with its valid low
+  task automatic kill_lane(int dir, int unsigned lane, logic silent_lane);
+    if (silent_lane) begin
+      silent[dir][lane] = 1'b1;
+    end else begin
+      stuck_word[dir][lane] = '0;
+      stuck[dir][lane] = 1'b1;
+    end
+    faulted[dir][lane] = 1'b1;
+  endtask
+
+  function automatic logic receiver_locked(int side);
+    return (side == 0) ? g_side[0].u_lan.u_rx.locked_q : g_side[1].u_lan.u_rx.locked_q;
+  endfunction
+
+  // Kill a lane a few cycles after the receiver has locked it in the given
+  // state, while the receiver still waits for its lane set to hold
+  task automatic kill_after_lock(int dir, int unsigned lane, ura_link_state_e state,
+                                 logic silent_lane);
+    int unsigned rx_lane;
+    int unsigned waited;
+    rx_lane = reversed[dir] ? LANES - 1 - lane : lane;
+    waited  = 0;
+    while (!(status[1-dir].state == state && status[1-dir].rx_locked_lanes[rx_lane]) &&
+           waited < RECOVERY_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= RECOVERY_LIMIT) fail("lane to kill never locked");
+    wait_cycles($urandom_range(20));
+    if (receiver_locked(1 - dir)) fail("lock wait over before the lane was killed");
+    kill_lane(dir, lane, silent_lane);
+  endtask
+
+  // Kill a lane of the direction whose transmitter sends deskew words first,
+  // so that no deskew word of it reaches the receiver, which then enters
+  // DESKEW with the lane in its set. The lane must leave the set there.
+  task automatic kill_in_deskew(int unsigned lane, logic silent_lane);
+    int dir;
+    int unsigned rx_lane;
+    int unsigned waited;
+    waited = 0;
+    while (tx_data[0][0][31:24] != 8'h96 && tx_data[1][0][31:24] != 8'h96 &&
+           waited < LINK_UP_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= LINK_UP_LIMIT) fail("no deskew words sent");
+    dir = (tx_data[0][0][31:24] == 8'h96) ? 0 : 1;
+    kill_lane(dir, lane, silent_lane);
+    rx_lane = reversed[dir] ? LANES - 1 - lane : lane;
+    waited  = 0;
+    while (status[1-dir].rx_locked_lanes[rx_lane] && waited < LINK_UP_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (status[1-dir].state != URA_LINK_DESKEW) begin
+      fail($sformatf("killed lane unlocked in state %0d, not in DESKEW", status[1-dir].state));
+    end
+    checks++;
+  endtask
+
+  // A lane dies after it has locked: in the lock wait of TRAIN or of
+  // RECOVERY, or in DESKEW before the lanes are aligned. The lane must leave
+  // the set and the link must come up on the others, repaired on a spare,
+  // with no DOWN and no training timeout.
+  task automatic lane_death_run(int unsigned phase, logic silent_lane);
+    int unsigned lane;
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    int unsigned timeouts_before[SIDES];
+    int unsigned new_rate;
+    new_rate = silent_lane ? 1 << $urandom_range(3) : 1;
+    lane = $urandom_range(LANES - 1);
+    for (int side = 0; side < SIDES; side++) begin
+      cfg[side].spare_mask = 2'b11;
+      cfg[side].train_timeout = 24'd20000;
+      timeouts_before[side] = timeout_count[side];
+    end
+    if (phase == DIE_RECOVERY) begin
+      int requester;
+      int dir;
+      requester = $urandom_range(1);
+      dir = $urandom_range(1);
+      start_recovery_run(new_rate, 1'($urandom), 1'($urandom), 10'd32, 2'b11, 2'b11);
+      snapshot(recovery_before, down_before);
+      pulse_link_up(requester);
+      kill_after_lock(dir, lane, URA_LINK_RECOVERY, silent_lane);
+      await_recovery(recovery_before, down_before);
+      check_lanes();
+      carry_traffic(40);
+      allow_marker_errors(1'b0);
+    end else begin
+      set_channel(new_rate, 1, 0, 1'($urandom), 1'($urandom));
+      setup_sides(10'd32, URA_FEC_SSC3, URA_FEC_SSC3);
+      snapshot(recovery_before, down_before);
+      wait_cycles(PIPE_DEPTH + 2);
+      fork
+        bring_up(1'b1);
+        if (phase == DIE_TRAIN) begin
+          kill_after_lock($urandom_range(1), lane, URA_LINK_TRAIN, silent_lane);
+        end else begin
+          kill_in_deskew(lane, silent_lane);
+        end
+      join
+      for (int side = 0; side < SIDES; side++) begin
+        if (down_count[side] != down_before[side]) fail("a lane dying in training went DOWN");
+      end
+      carry_traffic(40);
+    end
+    for (int side = 0; side < SIDES; side++) begin
+      if (timeout_count[side] != timeouts_before[side]) fail("training timeout");
+    end
+    tear_down($urandom_range(1), 1'b0);
+    for (int side = 0; side < SIDES; side++) cfg[side].train_timeout = 24'd60000;
+    checks += 2;
+  endtask
+
+  // At a beat every 4 cycles with the lanes spread over 4 cycle phases, one
+  // lane locks 40 beats after the others because its first 40 training words
+  // are damaged. The lock wait counts beats, so the lane still joins the set.
+  // Both sides start together, so neither leaves TRAIN before the set held
+  // for the full wait.
+  task automatic late_lane_run();
+    int dir;
+    dir = $urandom_range(1);
+    up_offset_max = 0;
+    set_channel(4, 3, 0, 1'b0, 1'b0);
+    for (int side = 0; side < SIDES; side++) cfg[side].spare_mask = 2'b00;
+    setup_sides(10'd64, URA_FEC_SSC3, URA_FEC_SSC3);
+    train_damage[dir][3] = 40;
+    wait_cycles(PIPE_DEPTH + 2);
+    bring_up(1'b1);
+    up_offset_max = 40;
+    if (train_damage[dir][3] != 0) fail("damaged training words not all sent");
+    carry_traffic(40);
+    tear_down($urandom_range(1), 1'b0);
+    for (int side = 0; side < SIDES; side++) cfg[side].spare_mask = 2'b11;
+    checks++;
+  endtask
+
+  // Payload with training words and the locked bit on lanes 1 to 3, beat
+  // counts one apart from flit to flit, reaches a side that asked for a
+  // recovery right after its peer's marker beat, at a beat every 4 cycles
+  // with the lanes spread over 4 cycle phases. The lock wait must outlast
+  // the peer's flits, so the recovery completes.
+  task automatic forged_lock_run(int side);
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    int unsigned markers_before;
+    set_channel(4, 3, 0, 1'b0, 1'b0);
+    setup_sides(10'(132 + 4 * $urandom_range(30)), URA_FEC_SSC3, URA_FEC_SSC3);
+    wait_cycles(PIPE_DEPTH + 2);
+    flit_mode = 3;
+    bring_up(1'b1);
+    lenient = 1'b1;
+    allow_marker_errors(1'b1);
+    for (int index = 0; index < SIDES; index++) mon_fresh[index] = FRESH_CLEAR;
+    carry_traffic(30);
+    snapshot(recovery_before, down_before);
+    markers_before = markers_seen[1-side];
+    while (markers_seen[1-side] == markers_before) @(posedge clk);
+    pulse_link_up(side);
+    await_recovery(recovery_before, down_before);
+    check_lanes();
+    carry_traffic(60);
+    flit_mode = 0;
+    allow_marker_errors(1'b0);
+    tear_down($urandom_range(1), 1'b0);
+    lenient = 1'b0;
+    checks++;
+  endtask
+
   function automatic logic [9:0] random_interval();
     case ($urandom_range(
         5
@@ -1689,6 +1891,7 @@ module tb_lan;
     for (int width = 0; width < 3; width++) narrow_beats[width] = 0;
     traffic_check = 1'b0;
     lenient = 1'b0;
+    up_offset_max = 40;
     noisy_data = 1'b0;
     flit_mode = 0;
     idle_mode = 1'b0;
@@ -1755,7 +1958,12 @@ module tb_lan;
       trap_skip[side] = 0;
       trap_hit[side] = 1'b0;
       mon_fec[side] = URA_FEC_NONE;
-      for (int lane = 0; lane < LANES; lane++) skew[side][lane] = 0;
+      mon_loaded_e[side] = '0;
+      mon_record_e[side] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        skew[side][lane] = 0;
+        train_damage[side][lane] = 0;
+      end
     end
     wait_cycles(PIPE_DEPTH + 4);
     rst_n = 1'b1;
@@ -1922,6 +2130,23 @@ module tb_lan;
     for (int run = 0; run < 4; run++) begin
       step_name = $sformatf("notice_payload_run %0d", run);
       notice_payload_run((run < 2) ? 1 : (1 << $urandom_range(1, 3)), run % 2);
+    end
+
+    // A lane that dies after it locked, stuck at zero and silent, in the lock
+    // wait of TRAIN and of RECOVERY and in DESKEW
+    for (int phase = DIE_TRAIN; phase <= DIE_DESKEW; phase++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        step_name = $sformatf("lane_death_run %0d %0d", phase, mode);
+        lane_death_run(phase, 1'(mode));
+      end
+    end
+
+    // Lock wait in beats: a late lane and lock-like payload at a quarter rate with skew
+    step_name = "late_lane_run";
+    late_lane_run();
+    for (int side = 0; side < SIDES; side++) begin
+      step_name = $sformatf("forged_lock_run %0d", side);
+      forged_lock_run(side);
     end
 
     $display(
