@@ -286,12 +286,15 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
 );
 
 // Lock watch of one receive lane. We follow the beat count from the word that
-// locked the lane and count the ticks of the lane set without a live word on
-// our own, and the lane must unlock exactly when that count reaches the limit.
+// locked the lane and keep our own counts of words that are not live and of
+// set ticks with no word, and the lane must unlock exactly when one of them
+// reaches its limit.
 module ura_lan_rx_lane_checker
   import ura_pkg::*;
   import ura_lan_pkg::*;
-(
+#(
+    parameter int unsigned LANE = 0
+) (
     input logic clk,
     input logic rst_n,
     input ura_lan_word_t lane_word_r1,
@@ -299,6 +302,7 @@ module ura_lan_rx_lane_checker
     input logic lock_clear,
     input logic watch_enable,
     input logic watch_tick,
+    input logic notice_enable,
     input logic locked
 );
 
@@ -308,12 +312,22 @@ module ura_lan_rx_lane_checker
   ura_lan_index_t lane_q;
   ura_lan_count_t expect_q;
   logic live;
+  logic notice_word;
+  logic notice_prev_q;
+  ura_lan_count_t notice_count_q;
+  logic bad;
+  logic [7:0] bad_q;
   logic [7:0] quiet_q;
 
   assign word = lane_word_r1;
   assign live = lane_valid_r1 && ((word.tag == URA_LAN_TAG_TRAIN) ||
       (word.tag == URA_LAN_TAG_DESKEW)) && ura_lan_crc_ok(lane_word_r1) && (word.lane == lane_q) &&
       (word.count == expect_q);
+  assign notice_word = (word.tag == URA_LAN_TAG_NOTICE) && ura_lan_crc_ok(lane_word_r1) &&
+      ((word.lane == ura_lan_index_t'(LANE)) ||
+      (word.lane == ura_lan_index_t'(URA_NUM_PHY_LANES - 1 - LANE)));
+  assign bad = lane_valid_r1 && !live &&
+      !(notice_word && notice_prev_q && (word.count == notice_count_q + 1'b1));
 
   // Expected lane number and count, from the word that locked the lane on
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,31 +342,62 @@ module ura_lan_rx_lane_checker
     end
   end
 
+  // A running notice, which is neither live nor bad
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q <= '0;
-    end else if (!locked || !watch_enable || live) begin
-      quiet_q <= '0;
-    end else if (watch_tick && (quiet_q != '1)) begin
-      quiet_q <= quiet_q + 1'b1;
+      notice_prev_q  <= 1'b0;
+      notice_count_q <= '0;
+    end else if (!notice_enable) begin
+      notice_prev_q  <= 1'b0;
+      notice_count_q <= '0;
+    end else if (lane_valid_r1) begin
+      notice_prev_q  <= notice_word;
+      notice_count_q <= word.count;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_q   <= '0;
+      quiet_q <= '0;
+    end else begin
+      if (!locked || !watch_enable || live) begin
+        bad_q <= '0;
+      end else if (bad && (bad_q != '1)) begin
+        bad_q <= bad_q + 1'b1;
+      end
+      if (!locked || !watch_enable || lane_valid_r1) begin
+        quiet_q <= '0;
+      end else if (watch_tick && (quiet_q != '1)) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+    end
+  end
+
+  logic watch_due;
+
+  assign watch_due = (bad_q >= 8'(URA_LAN_BAD_LIMIT)) || (quiet_q >= 8'(URA_LAN_QUIET_LIMIT));
+
   a_watch_unlocks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      locked && watch_enable && (quiet_q >= 8'(URA_LAN_MISS_LIMIT)) |=> !locked);
+  assert property (@(posedge clk) disable iff (!rst_n) locked && watch_enable && watch_due |=> !locked);
 
   a_watch_keeps_live_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      locked && watch_enable && !lock_clear && (quiet_q < 8'(URA_LAN_MISS_LIMIT)) |=> locked);
+      locked && watch_enable && !lock_clear && !watch_due |=> locked);
 
-  c_watch_unlock :
+  c_watch_unlock_bad :
   cover property (@(posedge clk) disable iff (!rst_n)
-      locked && watch_enable && !live && watch_tick && (quiet_q == 8'(URA_LAN_MISS_LIMIT - 1)));
+      locked && watch_enable && (bad_q >= 8'(URA_LAN_BAD_LIMIT)));
+
+  c_watch_unlock_quiet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      locked && watch_enable && (quiet_q >= 8'(URA_LAN_QUIET_LIMIT)));
 
 endmodule
 
-bind ura_lan_rx_lane ura_lan_rx_lane_checker u_ura_lan_rx_lane_checker (
+bind ura_lan_rx_lane ura_lan_rx_lane_checker #(
+    .LANE(LANE)
+) u_ura_lan_rx_lane_checker (
     .clk(clk),
     .rst_n(rst_n),
     .lane_word_r1(lane_word_q),
@@ -360,5 +405,6 @@ bind ura_lan_rx_lane ura_lan_rx_lane_checker u_ura_lan_rx_lane_checker (
     .lock_clear(lock_clear),
     .watch_enable(watch_enable),
     .watch_tick(watch_tick),
+    .notice_enable(notice_enable),
     .locked(locked_q)
 );

@@ -155,6 +155,7 @@ module ura_lan
       .rst_n(rst_n),
       .phy_rx_data(phy_rx_data),
       .phy_rx_valid(phy_rx_valid),
+      .phy_tx_ready(phy_tx_ready),
       .ctl_rx_state(ctl_state),
       .ctl_rx_relock(ctl_rx_relock),
       .ctl_rx_framing_enable(ctl_rx_framing_enable),

@@ -32,12 +32,15 @@ package ura_lan_pkg;
   localparam int unsigned URA_LAN_MIN_LANES = 4;
   localparam int unsigned URA_LAN_FRESH_BIT = 17;
 
-  // A locked lane drops out after this many set ticks without a live word.
-  // Lanes of one beat arrive over at most 4 cycles, so a live lane misses at
-  // most 3 ticks between two of its words and tolerates three damaged words
-  // in a row.
-  localparam int unsigned URA_LAN_MISS_LIMIT = 16;
-  localparam int unsigned URA_LAN_MISS_BITS = $clog2(URA_LAN_MISS_LIMIT + 1);
+  // A locked lane drops out after this many valid words in a row that are
+  // not live, or this many set ticks without a word of its own. Lanes of one
+  // beat arrive over at most 4 cycles, so a working lane sees at most 3 ticks
+  // between two of its words, and a lane whose valid sticks high adds at most
+  // 8 more before its own words take it out.
+  localparam int unsigned URA_LAN_BAD_LIMIT = 8;
+  localparam int unsigned URA_LAN_BAD_BITS = $clog2(URA_LAN_BAD_LIMIT + 1);
+  localparam int unsigned URA_LAN_QUIET_LIMIT = 16;
+  localparam int unsigned URA_LAN_QUIET_BITS = $clog2(URA_LAN_QUIET_LIMIT + 1);
 
   // Cycles from a lane leaving the set in DESKEW until the use mask, width
   // and lane map registers all hold the new set

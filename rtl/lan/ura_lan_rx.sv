@@ -17,6 +17,7 @@ module ura_lan_rx
 
     input logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] phy_rx_data,
     input logic [URA_NUM_PHY_LANES-1:0] phy_rx_valid,
+    input logic phy_tx_ready,
 
     input ura_link_state_e ctl_rx_state,
     input logic ctl_rx_relock,
@@ -88,6 +89,7 @@ module ura_lan_rx
   ura_lan_mask_t first_lane;
   logic set_beat;
   logic [URA_LAN_FEW_BITS-1:0] few_beats_q;
+  logic [URA_LAN_FEW_BITS-1:0] few_sent_q;
   logic [URA_LAN_FEW_BITS-1:0] few_limit;
   logic few_waited;
   logic locked_q;
@@ -238,19 +240,22 @@ module ura_lan_rx
   // our training words reach it, and their payload can lock lanes, with the
   // locked bit set. We therefore take a lane set, or give up on one of fewer
   // than 4 lanes, only after it has held for a marker interval plus a margin,
-  // by which time the peer's own training words have locked the rest. Lanes
-  // of one beat can arrive in different cycles, so we count the words of the
-  // lowest lane of the set, one per beat.
+  // by which time the peer's own training words have locked the rest. That
+  // marker period runs in the beats we send and the peer's drain in its own,
+  // so the set must hold for the count in both. Lanes of one beat can arrive
+  // in different cycles, so the peer's beats are the words of the lowest lane
+  // of the set.
   assign first_lane = lock_mask & (~lock_mask + 1'b1);
   assign set_beat = (lane_valid_r1 & first_lane) != '0;
   assign few_limit = URA_LAN_FEW_BITS'(csr_rx_marker_interval) +
       URA_LAN_FEW_BITS'(URA_LAN_FEW_MARGIN);
-  assign few_waited = (few_beats_q >= few_limit);
+  assign few_waited = (few_beats_q >= few_limit) && (few_sent_q >= few_limit);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_mask_q <= '0;
       few_beats_q <= '0;
+      few_sent_q <= '0;
       locked_q <= 1'b0;
       too_few_q <= 1'b0;
       reversed_q <= 1'b0;
@@ -258,6 +263,7 @@ module ura_lan_rx
     end else if (lock_clear) begin
       lock_mask_q <= '0;
       few_beats_q <= '0;
+      few_sent_q <= '0;
       locked_q <= 1'b0;
       too_few_q <= 1'b0;
       reversed_q <= 1'b0;
@@ -266,8 +272,14 @@ module ura_lan_rx
       lock_mask_q <= lock_mask;
       if (lock_mask != lock_mask_q || lock_mask == '0) begin
         few_beats_q <= '0;
-      end else if (!few_waited && set_beat) begin
-        few_beats_q <= few_beats_q + 1'b1;
+        few_sent_q  <= '0;
+      end else begin
+        if ((few_beats_q < few_limit) && set_beat) begin
+          few_beats_q <= few_beats_q + 1'b1;
+        end
+        if ((few_sent_q < few_limit) && phy_tx_ready) begin
+          few_sent_q <= few_sent_q + 1'b1;
+        end
       end
       locked_q <= few_waited && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
       too_few_q <= few_waited && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));

@@ -55,7 +55,9 @@ module ura_lan_rx_lane
   logic live_tag;
   ura_lan_count_t next_count;
   logic word_live;
-  logic [URA_LAN_MISS_BITS-1:0] miss_q;
+  logic word_bad;
+  logic [URA_LAN_BAD_BITS-1:0] bad_q;
+  logic [URA_LAN_QUIET_BITS-1:0] quiet_q;
   logic watch_lost;
   logic [RunBits-1:0] run_q;
   ura_lan_index_t last_lane_q;
@@ -140,24 +142,38 @@ module ura_lan_rx_lane
     end
   end
 
-  // Lock watch. A locked lane must keep delivering training or deskew words
-  // with its lane number and the beat count one above the word before, or it
-  // unlocks after URA_LAN_MISS_LIMIT ticks of the set and needs four good
-  // training words again. The predicted count advances on every valid word,
-  // so a damaged word costs one miss and the next word compares again.
+  // Lock watch. After lock every valid word must be a training or deskew word
+  // with the lane number we locked on and the next beat count. The predicted
+  // count advances on every valid word, so a damaged word costs one word. A
+  // lane unlocks after URA_LAN_BAD_LIMIT words in a row that are not live, or
+  // URA_LAN_QUIET_LIMIT set ticks with no word at all, and then needs four
+  // good training words again. A running notice is not counted as bad, so
+  // the notice rule rather than the lane count decides a peer that went DOWN.
   assign live_tag = (train_word.tag == URA_LAN_TAG_TRAIN) || (train_word.tag == URA_LAN_TAG_DESKEW);
   assign next_count = last_count_q + 1'b1;
   assign word_live = lane_valid_q && live_tag && word_crc_ok && (train_word.lane == last_lane_q) &&
       (train_word.count == next_count);
-  assign watch_lost = watch_enable && (miss_q == URA_LAN_MISS_BITS'(URA_LAN_MISS_LIMIT));
+  assign word_bad = lane_valid_q && !word_live && !(notice_good && notice_follows);
+  assign watch_lost = watch_enable && ((bad_q == URA_LAN_BAD_BITS'(URA_LAN_BAD_LIMIT)) ||
+      (quiet_q == URA_LAN_QUIET_BITS'(URA_LAN_QUIET_LIMIT)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      miss_q <= '0;
-    end else if (!locked_q || !watch_enable || word_live || watch_lost) begin
-      miss_q <= '0;
+      bad_q <= '0;
+    end else if (!locked_q || !watch_enable || watch_lost || word_live) begin
+      bad_q <= '0;
+    end else if (word_bad) begin
+      bad_q <= bad_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (!locked_q || !watch_enable || watch_lost || lane_valid_q) begin
+      quiet_q <= '0;
     end else if (watch_tick) begin
-      miss_q <= miss_q + 1'b1;
+      quiet_q <= quiet_q + 1'b1;
     end
   end
 

@@ -1813,6 +1813,29 @@ module tb_lan;
     checks += 2;
   endtask
 
+  // A lane with one bad word in 4 at the slowest rate stays in the set over a
+  // recovery, because only 8 bad words in a row unlock a lane
+  task automatic noisy_recovery_run();
+    int dir;
+    int unsigned lane;
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    dir = $urandom_range(1);
+    start_recovery_run(8, 1'($urandom), 1'($urandom), 10'd256, 2'b11, 2'b11);
+    cfg[1-dir].marker_err_limit = 8'd255;
+    lane = pick_from(in_use_lanes(dir));
+    noise_odds[dir] = 4;
+    noisy[dir][lane] = 1'b1;
+    snapshot(recovery_before, down_before);
+    pulse_link_up($urandom_range(1));
+    await_recovery(recovery_before, down_before);
+    check_lanes();
+    noisy[dir] = '0;
+    carry_traffic(40);
+    cfg[1-dir].marker_err_limit = 8'd32;
+    end_recovery_run();
+  endtask
+
   // At a beat every 4 cycles with the lanes spread over 4 cycle phases, one
   // lane locks 40 beats after the others because its first 40 training words
   // are damaged. The lock wait counts beats, so the lane still joins the set.
@@ -2140,6 +2163,9 @@ module tb_lan;
         lane_death_run(phase, 1'(mode));
       end
     end
+
+    step_name = "noisy_recovery_run";
+    noisy_recovery_run();
 
     // Lock wait in beats: a late lane and lock-like payload at a quarter rate with skew
     step_name = "late_lane_run";
