@@ -10,8 +10,9 @@ end wired added rows 23 to 29, and a review of the coverage, formal, mutant
 and first layout work added rows 30 to 38. An audit of the documents against
 the RTL before release added rows 39 to 41, and the first whole-design
 timing run of that RTL added row 42. Row 43 came from a top-level test that
-forges locked training words in stream payload, and row 44 from the second
-``ura_rty`` layout.
+forges locked training words in stream payload, row 44 from the second
+``ura_rty`` layout, and rows 45 and 46 from lane faults and slow lanes while
+the link trains.
 
 .. list-table::
    :header-rows: 1
@@ -496,3 +497,42 @@ forges locked training words in stream payload, and row 44 from the second
        lint`` on the macro build; ``make synth`` on ``71a9525``, worst hold
        +0.065 ns with no SRAM pin failing. No layout has been run with the
        change yet
+   * - 45
+     - With 18 lanes each way, both spares enabled, ``MARKER_INTERVAL`` 32,
+       ``TRAIN_TIMEOUT`` 20,000 and traffic both ways, a receive lane that
+       had locked on the peer's training words in RECOVERY went stuck at
+       zero, valid still high, inside the lock wait (and, in a second run,
+       in DESKEW). The lane stayed locked and in the set, DESKEW flushed and
+       retargeted until the timeout, and the link went DOWN with every
+       outstanding AXI transfer answered SLVERR.
+     - high
+     - From lock until DESKEW is aligned each receive lane checks every
+       valid word for the training or deskew tag, CRC-8, its lane number and
+       the next beat count. It unlocks after 8 such words in a row fail, or
+       after 16 cycles of the lane set with no word from it. The lock wait
+       then restarts without the lane, and in DESKEW the lane leaves the set,
+       the map is rebuilt and alignment starts again, or the side goes DOWN
+       with a notice below 4 usable lanes. A lane with one bad word in 4
+       stays locked, as before.
+     - lanes unit testbench (``make unit UNIT=lan``, a lane stuck at zero
+       and a silent lane in the lock wait of TRAIN and of RECOVERY and in
+       DESKEW, and a noisy lane kept over a recovery); ``ura_lan_checker``
+       lock watch and DESKEW set assertions
+   * - 46
+     - At ``MARKER_INTERVAL`` 64, a beat every 4 cycles and receive lane l
+       skewed by l mod 4 cycles, a lane whose first 40 training words were
+       damaged was left out (good lanes 0x3FFF7, width 8). At intervals of
+       132 to 252 the same rate let payload training words on lanes 1 to 3
+       settle the lock wait in about a third of its length, and the side
+       went DOWN with 3 lanes. The wait counted every cycle with a word on
+       any lane of the set, up to four a beat.
+     - high
+     - The wait counts the words of the lowest lane of the set, one a beat,
+       and must also last as many beats of our own ``phy_tx_ready``, because
+       a peer still ACTIVE meets our training words at the marker beats of
+       the stream we send. The other figures given in beats (notice length
+       and run, marker positions, health windows, transmit drain) already
+       count beats or words of one lane.
+     - lanes unit testbench (late lane and locked-bit payload at 0.512
+       Gb/s with four skew phases); ``notice_lookalike_payload``,
+       ``forged_lock_recovery``

@@ -51,7 +51,7 @@ While ``link_down_req`` is set the link stays DOWN.
 Every state but DOWN goes to DOWN on ``link_down_req``, on ``prt_lan_fatal``, on a CONFIG record whose FEC mode differs from ours, and on a rising ``link_up_req`` whose FEC mode differs from the latched one.
 In the last case the side stays in DOWN for one cycle and then starts TRAIN with the new mode, so a replay buffer kept over a recovery is never sent in the other FEC layout.
 TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when ``csr_all_cfg.train_timeout`` cycles pass without reaching ACTIVE (a value of 0 turns the timeout off).
-TRAIN and RECOVERY also go to DOWN when the receiver settles on fewer than 4 usable lanes (see Training and lock for how long that takes).
+TRAIN and RECOVERY also go to DOWN when the receiver settles on fewer than 4 usable lanes (see Training and lock for how long that takes), and DESKEW does when lanes that stop delivering leave fewer than 4 (see Deskew).
 TRAIN, DESKEW, CONFIG and RECOVERY go to DOWN when the peer sends link-down notice words.
 ACTIVE goes to DOWN when three or more lanes of one marker beat carry no marker (a wrong tag, lane number or marker count), no good lane carries a marker and fewer than three carry training words, or when three or more carry training words with the fresh-start bit.
 A peer that left ACTIVE sends no marker on any lane, and noise cannot forge one with the right lane number and count, so a single good marker is enough to show that the peer is still ACTIVE.
@@ -101,7 +101,7 @@ A side that goes DOWN while it trains, because its receiver settled on fewer tha
 For the next ``marker_interval`` + 16 beats its transmitter sends notice words on all 18 lanes, and then zero words.
 A receive lane has seen the notice after ``marker_interval`` + 4 notice words in a row with its own lane number (k or 17-k, as for training) and beat counts one apart.
 A side in TRAIN, DESKEW, CONFIG or RECOVERY goes to DOWN, without a notice of its own, in the cycle after 3 or more lanes have seen it.
-In TRAIN and RECOVERY this also needs one of our lanes locked on training words, as a peer that goes DOWN while training has always had our lanes locked first.
+In TRAIN and RECOVERY this also needs one of our lanes to have locked on training words since the state began, as a peer that goes DOWN while training has always had our lanes locked first.
 The run of a lane starts again at any other word, so a notice from an earlier attempt is forgotten once training words arrive.
 
 The run is longer than a marker interval so that no flit payload can stand for a notice.
@@ -260,7 +260,9 @@ A receive lane locks after 4 good training words in a row, where good means the 
 The lane number must be k or 17-k on receive lane k.
 The first gives a straight lane and the second a reversed one (receive lane k carrying transmit lane 17-k).
 The orientation with more locked lanes wins, and failed lanes are left out.
-The receiver acts on a set of locked lanes only once the set has stayed the same for ``marker_interval`` + 64 beats, counted on the valid words of its lanes.
+The receiver acts on a set of locked lanes only once the set has stayed the same for ``marker_interval`` + 64 beats, counted both in the peer's beats and in the beats we send.
+The peer's beats are the words of the lowest lane of the set, because the lanes of one beat can arrive in up to 4 different cycles, and a count of the cycles with any word would run up to four times too fast at lower lane rates.
+Our own beats are counted because a peer that is still ACTIVE looks for our training words only at the marker beats of the stream we send, so its tail of flits is bounded in our beats, and the two directions may run at different lane rates.
 A beat takes at least one cycle, so the wait is at least 68 cycles at any lane rate.
 It is then locked if the set gives at least 4 usable lanes, and otherwise it gives up and goes DOWN.
 With no lane locked at all the receiver keeps waiting, as for a peer that has not been brought up yet, and only the training timeout takes it DOWN.
@@ -269,6 +271,19 @@ The margin covers both transmit drains, the four lock words, the channel and the
 It also lets lanes that trail by the lane skew, and the spares, join the set.
 For example, at the reset interval of 256 and full rate, a receiver is locked, or left with 3 lanes goes DOWN, about 320 cycles after the last lane of its set locked.
 The set and the orientation are frozen when TRAIN or RECOVERY ends and shown in ``lan_csr_status``.
+
+A locked lane stays locked only while it keeps delivering training or deskew words, from the word that locked it until DESKEW is aligned.
+A valid word is live when it has the training or deskew tag, a correct CRC-8, the lane number the lane locked on and a beat count one above the word before.
+The peer's beat count runs on from TRAIN into DESKEW, so both tags count.
+We advance the expected count on every valid word, so a damaged word costs only itself and the next word compares again.
+A lane unlocks, and needs four good training words again, in two cases.
+
+* 8 valid words in a row are not live. A lane stuck at any word goes this way within 8 beats, while a working lane at a bit error rate of 1e-5 practically never loses 8 words in a row, and even a lane with one bad word in 4 stays locked, to be failed later by the marker checks in ACTIVE.
+* 16 ticks pass with no valid word from the lane, where a tick is a cycle in which any locked lane delivers a word. This catches a silent lane. With up to 3 cycles of skew a working lane sees at most 3 ticks between two of its words, and a lane whose valid sticks high adds at most 8 more before its own bad words take it out.
+
+Consecutive link-down notice words with the lane's own number are neither live nor bad, so a peer that goes DOWN is left to the notice rule (see Link-down notice).
+In TRAIN and RECOVERY an unlocked lane changes the set and the wait starts again without it, so a lane that dies in the wait ends the same way as one that dies in ACTIVE, repaired on a spare or at a narrower width.
+Lanes that locked on the payload of a peer still in ACTIVE unlock in the same way once the payload stops looking like training words, which only restarts the wait.
 
 Deskew
 ------
@@ -282,6 +297,13 @@ When all good lanes hold, that beat is the first aligned beat, and from then on 
 With up to 3 cycles of skew, no lane is more than 3 beats ahead of the reference lane, so the target is still to come on every lane, and a holding lane never has more than 4 words queued.
 If a holding lane reaches 6 words anyway, we flush every deskew FIFO and pick a new target.
 A bit error in a target word does this, because its lane then never holds.
+
+A lane that unlocks in DESKEW before we are aligned (see Training and lock) leaves the set for good, since only training words can lock it again.
+We rebuild the lane-use mask, the width and the lane map from the smaller set, which takes 4 cycles through their registers, keep every deskew FIFO flushed meanwhile, and then start the alignment again with a new reference lane and target.
+Without this a dead lane would never hold, and the flushes would repeat until the training timeout.
+With fewer than 4 usable lanes left the side goes DOWN with a notice, as when TRAIN settles on fewer than 4.
+The peer is not disturbed, because it learns our lane-use mask only from our CONFIG record.
+After alignment the lanes are no longer watched, and a lane that fails from then on is left to the lane health checks of ACTIVE.
 The flush matters at full rate, where popping one word a cycle cannot drain a FIFO that is written every cycle.
 
 The aligned read and the logical-to-physical lane map are registered together, giving ``lan_itg_flit_r2`` two cycles after the word of the last lane is on ``phy_rx_data`` (r0 to r2).
@@ -370,6 +392,8 @@ The following is not built yet.
 
 * Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
+* A lane that dies after alignment and before ACTIVE is repaired through RECOVERY once the link is ACTIVE. If it carries logical lane 0, from which the peer's aligned bit and CONFIG record are read, and dies before we have both, the link cannot get there and both sides go DOWN on the training timeout.
+* A peer that is taken DOWN and straight back up while we are in DESKEW or CONFIG sends training words that our locked lanes accept, so both sides wait for the training timeout.
 
 Verification
 ------------
@@ -397,8 +421,12 @@ The testbench checks the following.
 * At the end of each degrade run, the side that settles on 3 lanes sends the notice and its peer reaches DOWN within the bound of Link-down notice (or one marker period if still ACTIVE), with no training timeout on either side.
 * All lanes of one direction but one or two stuck at zero at once, which must go through RECOVERY and then DOWN with a notice, and all 18 stuck at zero, which goes DOWN at once like a peer that went DOWN.
 * After every bring-up and recovery, ``rx_word_lane`` against the lane-use mask and width that the receiver sent in CONFIG and the channel reversal.
+* A lane stuck at zero and a silent lane, each killed after it locked in the lock wait of TRAIN, in the lock wait of RECOVERY (with traffic both ways) and in DESKEW before alignment (before any of its deskew words got through), each reaching ACTIVE on the other 17 lanes, 16 wide with a spare, with no DOWN and no training timeout.
+* A lane with one bad word in 4 at 0.256 Gb/s, kept over a recovery requested by firmware at the reset marker interval, which must stay in the set.
+* At 0.512 Gb/s with receive lane l skewed by l mod 4 cycles and no spare enabled, a lane whose first 40 training words are damaged, which must still join the set for a 16-lane link.
+* At the same rate and skew, flits with training words and the locked bit on lanes 1 to 3 and beat counts one apart reaching a side that asked for a recovery right after its peer's marker beat, from either side, with the recovery completing and no side going DOWN.
 
-Assertions in ``ura_lan_checker`` cover the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, every flit but an idle NULL kept after it is taken, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
+Assertions in ``ura_lan_checker`` cover the lock watch of every receive lane (it unlocks exactly when the checker's own count of bad words or of quiet ticks reaches its limit), the DESKEW lane set (it never grows and holds only locked lanes until aligned), the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, every flit but an idle NULL kept after it is taken, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
 The testbench was last run on seeds 1 and 2, both passing.
 At the top level, ``notice_lookalike_payload`` streams packets whose chunks put training words on lanes 1 to 3 and notice words on lanes 4 to 12 of a 16-lane link with FEC on, in both directions, while each side in turn asks for a recovery, at 2.048, 1.024 and 0.512 Gb/s, and checks that the link recovers every time without going DOWN.
 At the top level the lane tests of the verification notes fail, repair, degrade and reverse lanes under traffic.
