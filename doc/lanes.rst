@@ -297,6 +297,7 @@ When all good lanes hold, that beat is the first aligned beat, and from then on 
 With up to 3 cycles of skew, no lane is more than 3 beats ahead of the reference lane, so the target is still to come on every lane, and a holding lane never has more than 4 words queued.
 If a holding lane reaches 6 words anyway, we flush every deskew FIFO and pick a new target.
 A bit error in a target word does this, because its lane then never holds.
+The flush matters at full rate, where popping one word a cycle cannot drain a FIFO that is written every cycle.
 
 A lane that unlocks in DESKEW before we are aligned (see Training and lock) leaves the set for good, since only training words can lock it again.
 We rebuild the lane-use mask, the width and the lane map from the smaller set, which takes 4 cycles through their registers, keep every deskew FIFO flushed meanwhile, and then start the alignment again with a new reference lane and target.
@@ -304,7 +305,6 @@ Without this a dead lane would never hold, and the flushes would repeat until th
 With fewer than 4 usable lanes left the side goes DOWN with a notice, as when TRAIN settles on fewer than 4.
 The peer is not disturbed, because it learns our lane-use mask only from our CONFIG record.
 After alignment the lanes are no longer watched, and a lane that fails from then on is left to the lane health checks of ACTIVE.
-The flush matters at full rate, where popping one word a cycle cannot drain a FIFO that is written every cycle.
 
 The aligned read and the logical-to-physical lane map are registered together, giving ``lan_itg_flit_r2`` two cycles after the word of the last lane is on ``phy_rx_data`` (r0 to r2).
 
