@@ -181,8 +181,8 @@ module ura_lan_checker
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rx_fifo_overflow == '0);
 
-  // Lane set in DESKEW: it never grows, and until we are aligned every lane
-  // of it was locked in the cycle before
+  // Lane set in DESKEW: it never grows, and every lane of it was locked in
+  // the cycle before
   logic deskew_held;
 
   assign deskew_held = (ctl_state == URA_LINK_DESKEW) && (state_prev_q == URA_LINK_DESKEW);
@@ -193,11 +193,15 @@ module ura_lan_checker
 
   a_deskew_set_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deskew_held && !rx_ctl_aligned |-> (rx_ctl_good_lanes & ~$past(rx_ctl_locked_lanes)) == '0);
+      deskew_held |-> (rx_ctl_good_lanes & ~$past(rx_ctl_locked_lanes)) == '0);
 
   c_deskew_lane_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
-      deskew_held && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
+      deskew_held && !rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
+
+  c_deskew_lane_dropped_aligned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      deskew_held && rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
 
   // Causes of DOWN, each on its own
   logic down_step;
@@ -320,9 +324,9 @@ module ura_lan_rx_lane_checker
   logic [7:0] quiet_q;
 
   assign word = lane_word_r1;
-  assign live = lane_valid_r1 && ((word.tag == URA_LAN_TAG_TRAIN) ||
-      (word.tag == URA_LAN_TAG_DESKEW)) && ura_lan_crc_ok(lane_word_r1) && (word.lane == lane_q) &&
-      (word.count == expect_q);
+  assign live = lane_valid_r1 && ura_lan_crc_ok(lane_word_r1) &&
+      ((lane_word_r1[31:27] == URA_LAN_TAG_CONFIG) || (((word.tag == URA_LAN_TAG_TRAIN) ||
+      (word.tag == URA_LAN_TAG_DESKEW)) && (word.lane == lane_q) && (word.count == expect_q)));
   assign notice_word = (word.tag == URA_LAN_TAG_NOTICE) && ura_lan_crc_ok(lane_word_r1) &&
       ((word.lane == ura_lan_index_t'(LANE)) ||
       (word.lane == ura_lan_index_t'(URA_NUM_PHY_LANES - 1 - LANE)));

@@ -69,6 +69,7 @@ module ura_lan_rx
   ura_lan_mask_t fifo_pop;
   ura_lan_mask_t fifo_write_enable;
   logic locking;
+  logic deskewing;
   logic watching;
   logic watch_tick;
   logic lock_clear;
@@ -180,9 +181,11 @@ module ura_lan_rx
   assign notice_length = URA_LAN_NOTICE_BITS'(csr_rx_marker_interval) +
       URA_LAN_NOTICE_BITS'(URA_LAN_NOTICE_WORDS);
   assign locking = (ctl_rx_state == URA_LINK_TRAIN) || (ctl_rx_state == URA_LINK_RECOVERY);
-  assign watching = locking || aligning;
+  assign deskewing = (ctl_rx_state == URA_LINK_DESKEW);
+  assign watching = locking || deskewing;
   assign lock_clear = (ctl_rx_state == URA_LINK_DOWN) || ctl_rx_relock;
-  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking || align_flush || remapping;
+  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking || align_flush ||
+      (aligning && remapping);
   assign read_lanes = good_lanes_q & ~failed;
   assign fifo_write_enable = (ctl_rx_state == URA_LINK_DESKEW) ||
       (ctl_rx_state == URA_LINK_CONFIG) || (ctl_rx_state == URA_LINK_ACTIVE) ? read_lanes : '0;
@@ -285,23 +288,26 @@ module ura_lan_rx
       too_few_q <= few_waited && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
       reversed_q <= orient_reversed;
       good_lanes_q <= lock_mask;
-    end else if (aligning) begin
+    end else if (deskewing) begin
       good_lanes_q <= good_lanes_q & set_lanes;
       too_few_q <= !remapping && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
     end
   end
 
   // A lane that unlocks in DESKEW leaves the set for good. We rebuild the use
-  // mask, width and map, which take URA_LAN_REMAP_CYCLES to settle, and keep
-  // the FIFOs flushed until then, so alignment starts again on the new set.
+  // mask, width and map, which take URA_LAN_REMAP_CYCLES to settle. Before
+  // alignment the FIFOs stay flushed until then, so alignment starts again on
+  // the new set. Once aligned the other lanes stay aligned and reads go on,
+  // and only logical lane 0, which carries the peer's aligned bit and CONFIG
+  // record, moves to a live lane.
   assign set_lanes = reversed_q ? locked_reversed : locked_straight;
-  assign lane_dropped = aligning && ((good_lanes_q & ~set_lanes) != '0);
+  assign lane_dropped = deskewing && ((good_lanes_q & ~set_lanes) != '0);
   assign remapping = lane_dropped || (remap_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remap_q <= '0;
-    end else if (!aligning) begin
+    end else if (!deskewing) begin
       remap_q <= '0;
     end else if (lane_dropped) begin
       remap_q <= URA_LAN_REMAP_BITS'(URA_LAN_REMAP_CYCLES);
@@ -614,7 +620,7 @@ module ura_lan_rx
       .clk(clk),
       .rst_n(rst_n),
       .health_clear(ctl_rx_state == URA_LINK_DOWN),
-      .health_relock(lock_clear),
+      .health_relock(lock_clear || lane_dropped),
       .framing(framing_q),
       .beat_marker(beat_marker_q),
       .beat_flit(beat_flit_q),

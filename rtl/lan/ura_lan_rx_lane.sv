@@ -53,6 +53,7 @@ module ura_lan_rx_lane
   logic train_good;
   logic train_follows;
   logic live_tag;
+  logic config_live;
   ura_lan_count_t next_count;
   logic word_live;
   logic word_bad;
@@ -143,16 +144,19 @@ module ura_lan_rx_lane
   end
 
   // Lock watch. After lock every valid word must be a training or deskew word
-  // with the lane number we locked on and the next beat count. The predicted
-  // count advances on every valid word, so a damaged word costs one word. A
-  // lane unlocks after URA_LAN_BAD_LIMIT words in a row that are not live, or
-  // URA_LAN_QUIET_LIMIT set ticks with no word at all, and then needs four
-  // good training words again. A running notice is not counted as bad, so
-  // the notice rule rather than the lane count decides a peer that went DOWN.
+  // with the lane number we locked on and the next beat count, or a CONFIG
+  // word from a peer that has moved on while we are still in DESKEW. The
+  // predicted count advances on every valid word, so a damaged word costs one
+  // word. A lane unlocks after URA_LAN_BAD_LIMIT words in a row that are not
+  // live, or URA_LAN_QUIET_LIMIT set ticks with no word at all, and then needs
+  // four good training words again. A running notice is not counted as bad,
+  // so the notice rule rather than the lane count decides a peer that went
+  // DOWN.
   assign live_tag = (train_word.tag == URA_LAN_TAG_TRAIN) || (train_word.tag == URA_LAN_TAG_DESKEW);
   assign next_count = last_count_q + 1'b1;
-  assign word_live = lane_valid_q && live_tag && word_crc_ok && (train_word.lane == last_lane_q) &&
-      (train_word.count == next_count);
+  assign config_live = (lane_word_q[31:27] == URA_LAN_TAG_CONFIG) && word_crc_ok;
+  assign word_live = lane_valid_q && (config_live || (live_tag && word_crc_ok &&
+      (train_word.lane == last_lane_q) && (train_word.count == next_count)));
   assign word_bad = lane_valid_q && !word_live && !(notice_good && notice_follows);
   assign watch_lost = watch_enable && ((bad_q == URA_LAN_BAD_BITS'(URA_LAN_BAD_LIMIT)) ||
       (quiet_q == URA_LAN_QUIET_BITS'(URA_LAN_QUIET_LIMIT)));
