@@ -506,14 +506,14 @@ the link trains.
        retargeted until the timeout, and the link went DOWN with every
        outstanding AXI transfer answered SLVERR.
      - high
-     - From lock until DESKEW is aligned each receive lane checks every
-       valid word for the training or deskew tag, CRC-8, its lane number and
-       the next beat count. It unlocks after 8 such words in a row fail, or
-       after 16 cycles of the lane set with no word from it. The lock wait
-       then restarts without the lane, and in DESKEW the lane leaves the set,
-       the map is rebuilt and alignment starts again, or the side goes DOWN
-       with a notice below 4 usable lanes. A lane with one bad word in 4
-       stays locked, as before.
+     - From lock until DESKEW ends each receive lane checks every valid
+       word for the training or deskew tag, CRC-8, its lane number and the
+       next beat count (or a CONFIG word). It unlocks after 8 such words in
+       a row fail, or after 16 cycles of the lane set with no word from it.
+       The lock wait then restarts without the lane. In DESKEW the lane
+       leaves the set and the map is rebuilt, and alignment starts again if
+       it was not complete, or the side goes DOWN with a notice below 4
+       usable lanes. A lane with one bad word in 4 stays locked, as before.
      - lanes unit testbench (``make unit UNIT=lan``, a lane stuck at zero
        and a silent lane in the lock wait of TRAIN and of RECOVERY and in
        DESKEW, and a noisy lane kept over a recovery); ``ura_lan_checker``

@@ -624,18 +624,19 @@ directions run at different lane rates. For example, at the reset interval
 and a beat every cycle, a receiver is locked, or left with 3 lanes goes DOWN,
 about 320 cycles after the last lane of its set locked.
 
-From the word that locks it until the lanes are aligned in DESKEW, a lane
-stays locked only while it delivers live words: training or deskew words with
-a good CRC-8, the lane number it locked on and a beat count one above the
-previous valid word on the lane. A lane unlocks after 8 valid words in a row
-that are not live (consecutive link-down notice words do not count), or once
-16 cycles in which some locked lane delivers a word pass with no word from it. In
-TRAIN and RECOVERY the set then changes and the wait starts again without it.
-In DESKEW the lane leaves the set and the receiver aligns again on the
-remaining lanes, or, with fewer than 4 usable lanes left, is left with fewer
-than 4 good lanes. A lane that dies while the link trains therefore ends as
-one that dies in ACTIVE, repaired on a spare or at a narrower width, while
-a single damaged word never unlocks a working lane.
+From the word that locks it until DESKEW ends, a lane stays locked only while
+it delivers live words: training or deskew words with a good CRC-8, the lane
+number it locked on and a beat count one above the previous valid word on the
+lane, or CONFIG words with a good CRC-8. A lane unlocks after 8 valid words in
+a row that are not live (consecutive link-down notice words do not count), or
+once 16 cycles in which some locked lane delivers a word pass with no word
+from it. In TRAIN and RECOVERY the set then changes and the wait starts again
+without it. In DESKEW the lane leaves the set. Before alignment the receiver
+aligns again on the remaining lanes, and after it logical lane 0 moves to a
+live lane. With fewer than 4 usable lanes left the receiver is left with
+fewer than 4 good lanes. A lane that dies while the link trains therefore
+ends as one that dies in ACTIVE, repaired on a spare or at a narrower width,
+while a single damaged word never unlocks a working lane.
 
 A side that goes DOWN from TRAIN, DESKEW, CONFIG or RECOVERY because its
 receiver is left with fewer than 4 good lanes, because of a FEC mode mismatch

@@ -272,13 +272,14 @@ It also lets lanes that trail by the lane skew, and the spares, join the set.
 For example, at the reset interval of 256 and full rate, a receiver is locked, or left with 3 lanes goes DOWN, about 320 cycles after the last lane of its set locked.
 The set and the orientation are frozen when TRAIN or RECOVERY ends and shown in ``lan_csr_status``.
 
-A locked lane stays locked only while it keeps delivering training or deskew words, from the word that locked it until DESKEW is aligned.
+A locked lane stays locked only while it keeps delivering training or deskew words, from the word that locked it until DESKEW ends.
 A valid word is live when it has the training or deskew tag, a correct CRC-8, the lane number the lane locked on and a beat count one above the word before.
 The peer's beat count runs on from TRAIN into DESKEW, so both tags count.
+A CONFIG word with a correct CRC-8 is live as well, because the peer can reach CONFIG while we are still in DESKEW.
 We advance the expected count on every valid word, so a damaged word costs only itself and the next word compares again.
 A lane unlocks, and needs four good training words again, in two cases.
 
-* 8 valid words in a row are not live. A lane stuck at any word goes this way within 8 beats, while a working lane at a bit error rate of 1e-5 practically never loses 8 words in a row, and even a lane with one bad word in 4 stays locked, to be failed later by the marker checks in ACTIVE.
+* 8 valid words in a row are not live. A lane stuck at any word but a CONFIG word goes this way within 8 beats, while a working lane at a bit error rate of 1e-5 practically never loses 8 words in a row, and even a lane with one bad word in 4 stays locked, to be failed later by the marker checks in ACTIVE.
 * 16 ticks pass with no valid word from the lane, where a tick is a cycle in which any locked lane delivers a word. This catches a silent lane. With up to 3 cycles of skew a working lane sees at most 3 ticks between two of its words, and a lane whose valid sticks high adds at most 8 more before its own bad words take it out.
 
 Consecutive link-down notice words with the lane's own number are neither live nor bad, so a peer that goes DOWN is left to the notice rule (see Link-down notice).
@@ -299,12 +300,15 @@ If a holding lane reaches 6 words anyway, we flush every deskew FIFO and pick a 
 A bit error in a target word does this, because its lane then never holds.
 The flush matters at full rate, where popping one word a cycle cannot drain a FIFO that is written every cycle.
 
-A lane that unlocks in DESKEW before we are aligned (see Training and lock) leaves the set for good, since only training words can lock it again.
-We rebuild the lane-use mask, the width and the lane map from the smaller set, which takes 4 cycles through their registers, keep every deskew FIFO flushed meanwhile, and then start the alignment again with a new reference lane and target.
+A lane that unlocks in DESKEW (see Training and lock) leaves the set for good, since only training words can lock it again.
+We rebuild the lane-use mask, the width and the lane map from the smaller set, which takes 4 cycles through their registers.
+Before we are aligned, every deskew FIFO is kept flushed meanwhile, and then the alignment starts again with a new reference lane and target.
 Without this a dead lane would never hold, and the flushes would repeat until the training timeout.
+Once we are aligned, the other lanes stay aligned and the reads go on, and logical lane 0, from which the peer's aligned bit and CONFIG record are read, moves to a live lane.
+A silent lane can run dry and be marked failed by the lost-lock rule of Lane health before it unlocks, and its leaving the set then withdraws the recovery request, because it no longer holds up any read.
 With fewer than 4 usable lanes left the side goes DOWN with a notice, as when TRAIN settles on fewer than 4.
 The peer is not disturbed, because it learns our lane-use mask only from our CONFIG record.
-After alignment the lanes are no longer watched, and a lane that fails from then on is left to the lane health checks of ACTIVE.
+From CONFIG on the lanes are no longer watched, and a lane that fails then is left to the lane health checks of ACTIVE.
 
 The aligned read and the logical-to-physical lane map are registered together, giving ``lan_itg_flit_r2`` two cycles after the word of the last lane is on ``phy_rx_data`` (r0 to r2).
 
@@ -392,7 +396,7 @@ The following is not built yet.
 
 * Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
-* A lane that dies after alignment and before ACTIVE is repaired through RECOVERY once the link is ACTIVE. If it carries logical lane 0, from which the peer's aligned bit and CONFIG record are read, and dies before we have both, the link cannot get there and both sides go DOWN on the training timeout.
+* A lane that dies in CONFIG is repaired through RECOVERY once the link is ACTIVE. If it carries logical lane 0, from which the CONFIG record is read, and dies before the peer's record has arrived, the link cannot get there and both sides go DOWN on the training timeout.
 * A peer that is taken DOWN and straight back up while we are in DESKEW or CONFIG sends training words that our locked lanes accept, so both sides wait for the training timeout.
 
 Verification
