@@ -40,7 +40,10 @@ module ura_lan_checker
     input logic rx_ctl_link_lost,
     input logic rx_ctl_aligned,
     input ura_lan_mask_t rx_ctl_good_lanes,
-    input ura_lan_mask_t rx_ctl_locked_lanes
+    input ura_lan_mask_t rx_ctl_locked_lanes,
+    input logic rx_remapping,
+    input ura_lan_mask_t rx_map_in_use,
+    input ura_lan_mask_t rx_map_in_use_next
 );
 
   ura_link_state_e state_prev_q;
@@ -195,6 +198,12 @@ module ura_lan_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       deskew_held |-> (rx_ctl_good_lanes & ~$past(rx_ctl_locked_lanes)) == '0);
 
+  // Out of TRAIN and RECOVERY the lane map holds the use mask and width it
+  // was built from, once the DESKEW remap is over
+  a_map_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deskew_held && !rx_remapping |-> rx_map_in_use == rx_map_in_use_next);
+
   c_deskew_lane_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
       deskew_held && !rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
@@ -286,7 +295,10 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .rx_ctl_link_lost(rx_ctl_link_lost),
     .rx_ctl_aligned(rx_ctl_aligned),
     .rx_ctl_good_lanes(rx_ctl_good_lanes),
-    .rx_ctl_locked_lanes(rx_ctl_locked_lanes)
+    .rx_ctl_locked_lanes(rx_ctl_locked_lanes),
+    .rx_remapping(u_rx.remapping),
+    .rx_map_in_use(u_rx.u_map.in_use_q),
+    .rx_map_in_use_next(u_rx.u_map.in_use_next)
 );
 
 // Lock watch of one receive lane. We follow the beat count from the word that

@@ -152,6 +152,7 @@ module ura_lan_rx
   ura_lan_index_t word_lane[URA_NUM_LANES];
   logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] word_lane_q;
   ura_lan_word_t [URA_NUM_PHY_LANES-1:0] beat_q;
+  ura_lan_mask_t beat_lanes_q;
   ura_lan_word_t [URA_NUM_LANES-1:0] flit_words_q;
   logic beat_valid_q;
   logic beat_marker_q;
@@ -159,8 +160,11 @@ module ura_lan_rx
   logic flit_valid_q;
 
   // CONFIG assembly
-  /* verilator lint_off UNUSEDSIGNAL */  // tags, flag, part and data are read, the CRC whole
-  ura_lan_ctl_word_t first_word;
+  ura_lan_mask_t beat_config;
+  ura_lan_mask_t beat_aligned;
+  ura_lan_mask_t config_first;
+  ura_lan_word_t config_pick;
+  /* verilator lint_off UNUSEDSIGNAL */  // tag, part and data are read, the CRC whole
   ura_lan_cfg_word_t cfg_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cfg_word_ok;
@@ -295,20 +299,22 @@ module ura_lan_rx
   end
 
   // A lane that unlocks in DESKEW leaves the set for good. We rebuild the use
-  // mask, width and map, which take URA_LAN_REMAP_CYCLES to settle. Before
+  // mask, width and map, which take URA_LAN_REMAP_CYCLES to settle, on every
+  // entry to DESKEW as well, because a lane that unlocks in the last cycles of
+  // TRAIN leaves the set after the registers have loaded for the last time. Before
   // alignment the FIFOs stay flushed until then, so alignment starts again on
   // the new set. Once aligned the other lanes stay aligned and reads go on,
   // and only logical lane 0, which carries the peer's aligned bit and CONFIG
   // record, moves to a live lane.
   assign set_lanes = reversed_q ? locked_reversed : locked_straight;
   assign lane_dropped = deskewing && ((good_lanes_q & ~set_lanes) != '0);
-  assign remapping = lane_dropped || (remap_q != '0);
+  assign remapping = deskewing && (lane_dropped || (remap_q != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remap_q <= '0;
     end else if (!deskewing) begin
-      remap_q <= '0;
+      remap_q <= URA_LAN_REMAP_BITS'(URA_LAN_REMAP_CYCLES);
     end else if (lane_dropped) begin
       remap_q <= URA_LAN_REMAP_BITS'(URA_LAN_REMAP_CYCLES);
     end else if (remap_q != '0) begin
@@ -535,11 +541,13 @@ module ura_lan_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q  <= 1'b0;
+      beat_lanes_q  <= '0;
       beat_marker_q <= 1'b0;
       beat_flit_q   <= 1'b0;
       flit_valid_q  <= 1'b0;
     end else begin
       beat_valid_q  <= read_fire;
+      beat_lanes_q  <= read_lanes;
       beat_marker_q <= read_fire && ctl_rx_framing_enable && beat_marker;
       beat_flit_q   <= read_fire && ctl_rx_framing_enable && beat_flit;
       flit_valid_q  <= read_fire && ctl_rx_framing_enable && beat_flit && sub_last;
@@ -571,16 +579,36 @@ module ura_lan_rx
 
   assign rx_csr_word_lane = word_lane_q;
   assign lan_itg_valid_r2 = flit_valid_q;
-  assign lan_itg_flit_r2 = flit_words_q;
+  assign lan_itg_flit_r2  = flit_words_q;
 
-  // Peer progress and CONFIG record parts from logical lane 0
-  assign first_word = flit_words_q[0];
-  assign cfg_word = flit_words_q[0];
-  assign cfg_word_ok = (cfg_word.tag == URA_LAN_TAG_CONFIG) && ura_lan_crc_ok(flit_words_q[0]);
-  assign rx_ctl_peer_aligned = beat_valid_q && ura_lan_crc_ok(
-      flit_words_q[0]
-  ) && (((first_word.tag == URA_LAN_TAG_DESKEW) && first_word.flag) ||
-        (cfg_word.tag == URA_LAN_TAG_CONFIG));
+  // Peer progress and CONFIG record parts. Every lane carries the same word,
+  // so we take the aligned bit from any read lane and each CONFIG part from
+  // the lowest read lane with a good one, and a lane that dies after
+  // alignment cannot hold up CONFIG.
+  for (genvar lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin : g_beat_check
+    /* verilator lint_off UNUSEDSIGNAL */  // only tag and flag are read
+    ura_lan_ctl_word_t word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic word_ok;
+    assign word = beat_q[lane];
+    assign word_ok = beat_lanes_q[lane] && ura_lan_crc_ok(beat_q[lane]);
+    assign beat_config[lane] = word_ok && (beat_q[lane][31:27] == URA_LAN_TAG_CONFIG);
+    assign beat_aligned[lane] = beat_config[lane] ||
+        (word_ok && (word.tag == URA_LAN_TAG_DESKEW) && word.flag);
+  end
+
+  assign config_first = beat_config & (~beat_config + 1'b1);
+
+  always_comb begin
+    config_pick = '0;
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      config_pick = config_pick | (beat_q[lane] & {URA_LANE_BITS{config_first[lane]}});
+    end
+  end
+
+  assign cfg_word = config_pick;
+  assign cfg_word_ok = (beat_config != '0);
+  assign rx_ctl_peer_aligned = beat_valid_q && (beat_aligned != '0);
 
   assign cfg_accept = beat_valid_q && !beat_marker_q && !beat_flit_q && cfg_word_ok &&
       ((cfg_word.part == '0) || (cfg_run_q && (cfg_word.part == cfg_expect_q)));

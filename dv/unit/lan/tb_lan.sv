@@ -1603,6 +1603,8 @@ module tb_lan;
     snapshot(recovery_before, down_before);
     noise_odds[dir] = 4;
     noisy[dir][lane] = 1'b1;
+    // Let the last record part leave the output register first
+    wait_cycles(8);
     faulted[dir][lane] = 1'b1;
     await_recovery(recovery_before, down_before);
     check_lanes();
@@ -1813,6 +1815,74 @@ module tb_lan;
     checks += 2;
   endtask
 
+  // The lane that carries a receiver's logical lane 0 dies as the receiver
+  // enters CONFIG. The CONFIG record must still arrive on the other lanes, the
+  // link must come up, and the marker checks must then repair the lane
+  // through RECOVERY, with no DOWN and no training timeout.
+  task automatic config_death_run(logic silent_lane);
+    int dir;
+    int unsigned lane;
+    int unsigned waited;
+    int unsigned recovery_before[SIDES];
+    int unsigned down_before[SIDES];
+    int unsigned timeouts_before[SIDES];
+    dir = $urandom_range(1);
+    set_channel(1, 1, 0, 1'($urandom), 1'($urandom));
+    for (int side = 0; side < SIDES; side++) begin
+      cfg[side].spare_mask = 2'b11;
+      cfg[side].train_timeout = 24'd20000;
+      timeouts_before[side] = timeout_count[side];
+    end
+    setup_sides(10'd32, URA_FEC_SSC3, URA_FEC_SSC3);
+    for (int side = 0; side < SIDES; side++) mon_fresh[side] = FRESH_ANY;
+    snapshot(recovery_before, down_before);
+    lenient = 1'b1;
+    allow_marker_errors(1'b1);
+    wait_cycles(PIPE_DEPTH + 2);
+    fork
+      bring_up(1'b0);
+      begin
+        waited = 0;
+        while (status[1-dir].state != URA_LINK_CONFIG && waited < LINK_UP_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        lane = status[1-dir].rx_word_lane[0];
+        if (reversed[dir]) lane = LANES - 1 - lane;
+        // The records sent so far offer the lane, so the monitor learns of
+        // the fault only once the link is up
+        if (silent_lane) begin
+          silent[dir][lane] = 1'b1;
+        end else begin
+          stuck_word[dir][lane] = '0;
+          stuck[dir][lane] = 1'b1;
+        end
+      end
+    join
+    if (!(link_active[0] && link_active[1])) begin
+      fail($sformatf(
+           "link not ACTIVE with logical lane 0 dead in CONFIG (states %0d %0d)",
+           status[0].state,
+           status[1].state
+           ));
+    end
+    // Let the last record part leave the output register first
+    wait_cycles(8);
+    faulted[dir][lane] = 1'b1;
+    await_recovery(recovery_before, down_before);
+    check_lanes();
+    carry_traffic(40);
+    for (int side = 0; side < SIDES; side++) begin
+      if (timeout_count[side] != timeouts_before[side]) fail("training timeout");
+      mon_fresh[side] = FRESH_CLEAR;
+    end
+    allow_marker_errors(1'b0);
+    tear_down($urandom_range(1), 1'b0);
+    lenient = 1'b0;
+    for (int side = 0; side < SIDES; side++) cfg[side].train_timeout = 24'd60000;
+    checks += 2;
+  endtask
+
   // A lane with one bad word in 4 at the slowest rate stays in the set over a
   // recovery, because only 8 bad words in a row unlock a lane
   task automatic noisy_recovery_run();
@@ -1824,7 +1894,7 @@ module tb_lan;
     start_recovery_run(8, 1'($urandom), 1'($urandom), 10'd256, 2'b11, 2'b11);
     cfg[1-dir].marker_err_limit = 8'd255;
     lane = pick_from(in_use_lanes(dir));
-    noise_odds[dir] = 4;
+    noise_odds[dir]  = 4;
     noisy[dir][lane] = 1'b1;
     snapshot(recovery_before, down_before);
     pulse_link_up($urandom_range(1));
@@ -2164,6 +2234,10 @@ module tb_lan;
       end
     end
 
+    for (int mode = 0; mode < 2; mode++) begin
+      step_name = $sformatf("config_death_run %0d", mode);
+      config_death_run(1'(mode));
+    end
     step_name = "noisy_recovery_run";
     noisy_recovery_run();
 
