@@ -43,7 +43,9 @@ module ura_lan_checker
     input ura_lan_mask_t rx_ctl_locked_lanes,
     input logic rx_remapping,
     input ura_lan_mask_t rx_map_in_use,
-    input ura_lan_mask_t rx_map_in_use_next
+    input ura_lan_mask_t rx_map_in_use_next,
+    input ura_lan_mask_t rx_use_lanes,
+    input ura_lan_mask_t rx_use_next
 );
 
   ura_link_state_e state_prev_q;
@@ -198,11 +200,12 @@ module ura_lan_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       deskew_held |-> (rx_ctl_good_lanes & ~$past(rx_ctl_locked_lanes)) == '0);
 
-  // Out of TRAIN and RECOVERY the lane map holds the use mask and width it
-  // was built from, once the DESKEW remap is over
+  // Once the DESKEW rebuild is over, and in CONFIG, the use mask holds the
+  // good set and the lane map the use mask and width
   a_map_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deskew_held && !rx_remapping |-> rx_map_in_use == rx_map_in_use_next);
+      (deskew_held && !rx_remapping) || (ctl_state == URA_LINK_CONFIG) |->
+      (rx_map_in_use == rx_map_in_use_next) && (rx_use_lanes[15:0] == rx_use_next[15:0]));
 
   c_deskew_lane_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -298,7 +301,9 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .rx_ctl_locked_lanes(rx_ctl_locked_lanes),
     .rx_remapping(u_rx.remapping),
     .rx_map_in_use(u_rx.u_map.in_use_q),
-    .rx_map_in_use_next(u_rx.u_map.in_use_next)
+    .rx_map_in_use_next(u_rx.u_map.in_use_next),
+    .rx_use_lanes(u_rx.use_lanes_q),
+    .rx_use_next(u_rx.use_next)
 );
 
 // Lock watch of one receive lane. We follow the beat count from the word that

@@ -668,7 +668,8 @@ module ura_lan_rx
   assign rx_ctl_locked = locked_q;
   assign rx_ctl_peer_locked = peer_locked_q;
   assign rx_ctl_too_few = too_few_q;
-  assign rx_ctl_aligned = aligned_q;
+  // DESKEW must not end in the middle of a rebuild of the lane map
+  assign rx_ctl_aligned = aligned_q && !remapping;
   assign rx_ctl_framing = framing_q;
   assign rx_ctl_link_lost = link_lost;
   assign rx_ctl_lane_failed = |(failed & rx_in_use) || lost_lock;
