@@ -11,7 +11,7 @@ and first layout work added rows 30 to 38. An audit of the documents against
 the RTL before release added rows 39 to 41, and the first whole-design
 timing run of that RTL added row 42. Row 43 came from a top-level test that
 forges locked training words in stream payload, row 44 from the second
-``ura_rty`` layout, and rows 45 and 46 from lane faults and slow lanes while
+``ura_rty`` layout, and rows 45 to 49 from lane faults and slow lanes while
 the link trains.
 
 .. list-table::
@@ -536,3 +536,40 @@ the link trains.
      - lanes unit testbench (late lane and locked-bit payload at 0.512
        Gb/s with four skew phases); ``notice_lookalike_payload``,
        ``forged_lock_recovery``
+   * - 47
+     - A lane that died after our lanes were aligned, in DESKEW or CONFIG,
+       stayed in the set, and when it carried logical lane 0 the peer's
+       aligned bit or CONFIG record never arrived and both sides went DOWN on
+       the training timeout.
+     - medium
+     - The lane watch of row 45 runs until DESKEW ends, and a lane dropped
+       after alignment leaves the others aligned. The aligned bit is taken
+       from any good lane and each CONFIG part from the lowest good lane
+       with the CONFIG tag and a good CRC-8. A lane that dies in CONFIG is
+       repaired from ACTIVE by the lane health checks.
+     - lanes unit testbench (the lane of logical lane 0 stuck at zero and
+       silent from CONFIG entry); ``lane_dies_deskew``
+   * - 48
+     - A lane that unlocked, or locked late, in the last two cycles of TRAIN
+       or RECOVERY changed the good set after the lane-use mask, width and
+       map had loaded for the last time. The link came up with a map that
+       held a lane no marker check looks at and replayed without end, or
+       hung in DESKEW when the lane carried logical lane 0.
+     - high
+     - The 4-cycle rebuild of the use mask, width and map runs on every
+       entry to DESKEW, with the deskew FIFOs held clear, and DESKEW cannot
+       end while a rebuild runs, so one started by a lane dropped after
+       alignment also completes.
+     - ``ura_lan_checker`` (the map against its mask and width once the
+       rebuild is over) in every lanes unit and top-level run. No test aims
+       a lane change at those two cycles
+   * - 49
+     - A peer taken DOWN and straight back up while we are in DESKEW or
+       CONFIG sends training words that our locked lanes accept, and both
+       sides wait for the training timeout.
+     - low
+     - None yet. Training words on 3 or more good lanes after deskew words
+       have been seen could be taken as a restart, as at a marker beat in
+       ACTIVE, but that is a new cause of DOWN with its own analysis. The
+       lanes notes list it under Not built yet.
+     - none

@@ -634,9 +634,11 @@ from it. In TRAIN and RECOVERY the set then changes and the wait starts again
 without it. In DESKEW the lane leaves the set. Before alignment the receiver
 aligns again on the remaining lanes, and after it logical lane 0 moves to a
 live lane. With fewer than 4 usable lanes left the receiver is left with
-fewer than 4 good lanes. A lane that dies while the link trains therefore
-ends as one that dies in ACTIVE, repaired on a spare or at a narrower width,
-while a single damaged word never unlocks a working lane.
+fewer than 4 good lanes. A lane that dies in CONFIG is repaired from ACTIVE
+by the lane health checks, because the CONFIG record is read from any good
+lane. A lane that dies while the link trains therefore ends as one that dies
+in ACTIVE, repaired on a spare or at a narrower width, while a single damaged
+word never unlocks a working lane.
 
 A side that goes DOWN from TRAIN, DESKEW, CONFIG or RECOVERY because its
 receiver is left with fewer than 4 good lanes, because of a FEC mode mismatch

@@ -250,7 +250,8 @@ The layout is as follows, and every bit not listed is zero.
    * - 8c+55:8c+48
      - receive queue depth of channel c (``vc_lan_own_depth``), c = 0 to 6 in channel order
 
-The receiver reads CONFIG words from its logical lane 0 and takes a record once it has parts 0 to 7 in a row, each with the CONFIG tag and a good CRC-8.
+The receiver takes each CONFIG part from the lowest good lane whose word has the CONFIG tag and a good CRC-8, so a dead lane cannot hold up CONFIG, and takes a record once it has parts 0 to 7 in a row.
+In the same way the peer's aligned bit is taken from any good lane.
 
 Training and lock
 -----------------
@@ -302,9 +303,10 @@ The flush matters at full rate, where popping one word a cycle cannot drain a FI
 
 A lane that unlocks in DESKEW (see Training and lock) leaves the set for good, since only training words can lock it again.
 We rebuild the lane-use mask, the width and the lane map from the smaller set, which takes 4 cycles through their registers.
+The same rebuild runs on every entry to DESKEW, because a lane that unlocks in the last two cycles of TRAIN or RECOVERY leaves the set after these registers loaded for the last time.
 Before we are aligned, every deskew FIFO is kept flushed meanwhile, and then the alignment starts again with a new reference lane and target.
 Without this a dead lane would never hold, and the flushes would repeat until the training timeout.
-Once we are aligned, the other lanes stay aligned and the reads go on, and logical lane 0, from which the peer's aligned bit and CONFIG record are read, moves to a live lane.
+Once we are aligned, the other lanes stay aligned and the reads go on, but we report ourselves aligned only while no rebuild runs, so DESKEW cannot end half-way through one.
 A silent lane can run dry and be marked failed by the lost-lock rule of Lane health before it unlocks, and its leaving the set then withdraws the recovery request, because it no longer holds up any read.
 With fewer than 4 usable lanes left the side goes DOWN with a notice, as when TRAIN settles on fewer than 4.
 The peer is not disturbed, because it learns our lane-use mask only from our CONFIG record.
@@ -396,7 +398,6 @@ The following is not built yet.
 
 * Every good lane failing within one marker period looks like a peer that went DOWN, so the link goes DOWN without a notice instead of recovering (see Link states).
 * A lane that starts to work again is only taken back after the link has been DOWN.
-* A lane that dies in CONFIG is repaired through RECOVERY once the link is ACTIVE. If it carries logical lane 0, from which the CONFIG record is read, and dies before the peer's record has arrived, the link cannot get there and both sides go DOWN on the training timeout.
 * A peer that is taken DOWN and straight back up while we are in DESKEW or CONFIG sends training words that our locked lanes accept, so both sides wait for the training timeout.
 
 Verification
@@ -425,12 +426,13 @@ The testbench checks the following.
 * At the end of each degrade run, the side that settles on 3 lanes sends the notice and its peer reaches DOWN within the bound of Link-down notice (or one marker period if still ACTIVE), with no training timeout on either side.
 * All lanes of one direction but one or two stuck at zero at once, which must go through RECOVERY and then DOWN with a notice, and all 18 stuck at zero, which goes DOWN at once like a peer that went DOWN.
 * After every bring-up and recovery, ``rx_word_lane`` against the lane-use mask and width that the receiver sent in CONFIG and the channel reversal.
+* The lane that carries logical lane 0 stuck at zero and silent from the moment the receiver enters CONFIG, with the link reaching ACTIVE on the CONFIG words of the other lanes and the marker checks then repairing the lane through RECOVERY, with no DOWN and no training timeout.
 * A lane stuck at zero and a silent lane, each killed after it locked in the lock wait of TRAIN, in the lock wait of RECOVERY (with traffic both ways) and in DESKEW before alignment (before any of its deskew words got through), each reaching ACTIVE on the other 17 lanes, 16 wide with a spare, with no DOWN and no training timeout.
 * A lane with one bad word in 4 at 0.256 Gb/s, kept over a recovery requested by firmware at the reset marker interval, which must stay in the set.
 * At 0.512 Gb/s with receive lane l skewed by l mod 4 cycles and no spare enabled, a lane whose first 40 training words are damaged, which must still join the set for a 16-lane link.
 * At the same rate and skew, flits with training words and the locked bit on lanes 1 to 3 and beat counts one apart reaching a side that asked for a recovery right after its peer's marker beat, from either side, with the recovery completing and no side going DOWN.
 
-Assertions in ``ura_lan_checker`` cover the lock watch of every receive lane (it unlocks exactly when the checker's own count of bad words or of quiet ticks reaches its limit), the DESKEW lane set (it never grows and holds only locked lanes until aligned), the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, every flit but an idle NULL kept after it is taken, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
+Assertions in ``ura_lan_checker`` cover the lock watch of every receive lane (it unlocks exactly when the checker's own count of bad words or of quiet ticks reaches its limit), the DESKEW lane set (it never grows and holds only locked lanes) and the receive lane map against the use mask and width it was built from once the DESKEW rebuild is over, the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, every flit but an idle NULL kept after it is taken, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
 The testbench was last run on seeds 1 and 2, both passing.
 At the top level, ``notice_lookalike_payload`` streams packets whose chunks put training words on lanes 1 to 3 and notice words on lanes 4 to 12 of a 16-lane link with FEC on, in both directions, while each side in turn asks for a recovery, at 2.048, 1.024 and 0.512 Gb/s, and checks that the link recovers every time without going DOWN.
 At the top level the lane tests of the verification notes fail, repair, degrade and reverse lanes under traffic.
