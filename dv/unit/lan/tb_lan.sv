@@ -1603,8 +1603,6 @@ module tb_lan;
     snapshot(recovery_before, down_before);
     noise_odds[dir] = 4;
     noisy[dir][lane] = 1'b1;
-    // Let the last record part leave the output register first
-    wait_cycles(8);
     faulted[dir][lane] = 1'b1;
     await_recovery(recovery_before, down_before);
     check_lanes();
@@ -1849,26 +1847,21 @@ module tb_lan;
         end
         lane = status[1-dir].rx_word_lane[0];
         if (reversed[dir]) lane = LANES - 1 - lane;
-        // The records sent so far offer the lane, so the monitor learns of
-        // the fault only once the link is up
+        // The records of this CONFIG offer the lane, so the monitor learns of
+        // the fault only once the last of them has left. A silent lane runs
+        // dry and asks for a recovery as soon as the receiver is ACTIVE,
+        // which can be before its peer is.
         if (silent_lane) begin
           silent[dir][lane] = 1'b1;
         end else begin
           stuck_word[dir][lane] = '0;
           stuck[dir][lane] = 1'b1;
         end
+        while (status[1-dir].state == URA_LINK_CONFIG) @(posedge clk);
+        wait_cycles(8);
+        faulted[dir][lane] = 1'b1;
       end
     join
-    if (!(link_active[0] && link_active[1])) begin
-      fail($sformatf(
-           "link not ACTIVE with logical lane 0 dead in CONFIG (states %0d %0d)",
-           status[0].state,
-           status[1].state
-           ));
-    end
-    // Let the last record part leave the output register first
-    wait_cycles(8);
-    faulted[dir][lane] = 1'b1;
     await_recovery(recovery_before, down_before);
     check_lanes();
     carry_traffic(40);
