@@ -17,6 +17,7 @@ module ura_lan_rx
 
     input logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] phy_rx_data,
     input logic [URA_NUM_PHY_LANES-1:0] phy_rx_valid,
+    input logic phy_tx_ready,
 
     input ura_link_state_e ctl_rx_state,
     input logic ctl_rx_relock,
@@ -68,6 +69,9 @@ module ura_lan_rx
   ura_lan_mask_t fifo_pop;
   ura_lan_mask_t fifo_write_enable;
   logic locking;
+  logic deskewing;
+  logic watching;
+  logic watch_tick;
   logic lock_clear;
   logic fifo_clear;
   ura_lan_mask_t notice_seen;
@@ -76,18 +80,27 @@ module ura_lan_rx
   logic peer_down_q;
 
   // Lock state
+  ura_lan_mask_t locked_any;
+  logic ever_locked_q;
   ura_lan_index_t straight_count;
   ura_lan_index_t reversed_count;
   logic orient_reversed;
   ura_lan_mask_t lock_mask;
   ura_lan_mask_t lock_mask_q;
+  ura_lan_mask_t first_lane;
+  logic set_beat;
   logic [URA_LAN_FEW_BITS-1:0] few_beats_q;
+  logic [URA_LAN_FEW_BITS-1:0] few_sent_q;
   logic [URA_LAN_FEW_BITS-1:0] few_limit;
   logic few_waited;
   logic locked_q;
   logic too_few_q;
   logic reversed_q;
   ura_lan_mask_t good_lanes_q;
+  ura_lan_mask_t set_lanes;
+  logic lane_dropped;
+  logic [URA_LAN_REMAP_BITS-1:0] remap_q;
+  logic remapping;
   ura_lan_mask_t read_lanes;
   ura_lan_mask_t use_next;
   ura_lan_mask_t use_lanes_q;
@@ -139,6 +152,7 @@ module ura_lan_rx
   ura_lan_index_t word_lane[URA_NUM_LANES];
   logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] word_lane_q;
   ura_lan_word_t [URA_NUM_PHY_LANES-1:0] beat_q;
+  ura_lan_mask_t beat_lanes_q;
   ura_lan_word_t [URA_NUM_LANES-1:0] flit_words_q;
   logic beat_valid_q;
   logic beat_marker_q;
@@ -146,8 +160,11 @@ module ura_lan_rx
   logic flit_valid_q;
 
   // CONFIG assembly
-  /* verilator lint_off UNUSEDSIGNAL */  // tags, flag, part and data are read, the CRC whole
-  ura_lan_ctl_word_t first_word;
+  ura_lan_mask_t beat_config;
+  ura_lan_mask_t beat_aligned;
+  ura_lan_mask_t config_first;
+  ura_lan_word_t config_pick;
+  /* verilator lint_off UNUSEDSIGNAL */  // tag, part and data are read, the CRC whole
   ura_lan_cfg_word_t cfg_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cfg_word_ok;
@@ -168,8 +185,11 @@ module ura_lan_rx
   assign notice_length = URA_LAN_NOTICE_BITS'(csr_rx_marker_interval) +
       URA_LAN_NOTICE_BITS'(URA_LAN_NOTICE_WORDS);
   assign locking = (ctl_rx_state == URA_LINK_TRAIN) || (ctl_rx_state == URA_LINK_RECOVERY);
+  assign deskewing = (ctl_rx_state == URA_LINK_DESKEW);
+  assign watching = locking || deskewing;
   assign lock_clear = (ctl_rx_state == URA_LINK_DOWN) || ctl_rx_relock;
-  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking || align_flush;
+  assign fifo_clear = (ctl_rx_state == URA_LINK_DOWN) || locking || align_flush ||
+      (aligning && remapping);
   assign read_lanes = good_lanes_q & ~failed;
   assign fifo_write_enable = (ctl_rx_state == URA_LINK_DESKEW) ||
       (ctl_rx_state == URA_LINK_CONFIG) || (ctl_rx_state == URA_LINK_ACTIVE) ? read_lanes : '0;
@@ -184,6 +204,8 @@ module ura_lan_rx
         .phy_rx_valid(phy_rx_valid[lane]),
         .lock_clear(lock_clear),
         .lock_enable(locking),
+        .watch_enable(watching),
+        .watch_tick(watch_tick),
         .notice_enable(ctl_rx_state != URA_LINK_DOWN),
         .notice_length(notice_length),
         .fifo_clear(fifo_clear),
@@ -216,21 +238,31 @@ module ura_lan_rx
 
   assign orient_reversed = (reversed_count > straight_count);
   assign lock_mask = (orient_reversed ? locked_reversed : locked_straight) & ~failed;
+  assign locked_any = locked_straight | locked_reversed;
+
+  // Lock watch tick, any locked lane delivering a word
+  assign watch_tick = (lane_valid_r1 & locked_any) != '0;
 
   // A peer that is still ACTIVE sends flits for up to a marker period after
   // our training words reach it, and their payload can lock lanes, with the
   // locked bit set. We therefore take a lane set, or give up on one of fewer
   // than 4 lanes, only after it has held for a marker interval plus a margin,
-  // counted in beats of its lanes, by which time the peer's own training
-  // words have locked the rest.
+  // by which time the peer's own training words have locked the rest. That
+  // marker period runs in the beats we send and the peer's drain in its own,
+  // so the set must hold for the count in both. Lanes of one beat can arrive
+  // in different cycles, so the peer's beats are the words of the lowest lane
+  // of the set.
+  assign first_lane = lock_mask & (~lock_mask + 1'b1);
+  assign set_beat = (lane_valid_r1 & first_lane) != '0;
   assign few_limit = URA_LAN_FEW_BITS'(csr_rx_marker_interval) +
       URA_LAN_FEW_BITS'(URA_LAN_FEW_MARGIN);
-  assign few_waited = (few_beats_q >= few_limit);
+  assign few_waited = (few_beats_q >= few_limit) && (few_sent_q >= few_limit);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_mask_q <= '0;
       few_beats_q <= '0;
+      few_sent_q <= '0;
       locked_q <= 1'b0;
       too_few_q <= 1'b0;
       reversed_q <= 1'b0;
@@ -238,6 +270,7 @@ module ura_lan_rx
     end else if (lock_clear) begin
       lock_mask_q <= '0;
       few_beats_q <= '0;
+      few_sent_q <= '0;
       locked_q <= 1'b0;
       too_few_q <= 1'b0;
       reversed_q <= 1'b0;
@@ -246,13 +279,46 @@ module ura_lan_rx
       lock_mask_q <= lock_mask;
       if (lock_mask != lock_mask_q || lock_mask == '0) begin
         few_beats_q <= '0;
-      end else if (!few_waited && ((lane_valid_r1 & lock_mask) != '0)) begin
-        few_beats_q <= few_beats_q + 1'b1;
+        few_sent_q  <= '0;
+      end else begin
+        if ((few_beats_q < few_limit) && set_beat) begin
+          few_beats_q <= few_beats_q + 1'b1;
+        end
+        if ((few_sent_q < few_limit) && phy_tx_ready) begin
+          few_sent_q <= few_sent_q + 1'b1;
+        end
       end
       locked_q <= few_waited && (use_count >= ura_lan_index_t'(URA_LAN_MIN_LANES));
       too_few_q <= few_waited && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
       reversed_q <= orient_reversed;
       good_lanes_q <= lock_mask;
+    end else if (deskewing) begin
+      good_lanes_q <= good_lanes_q & set_lanes;
+      too_few_q <= !remapping && (use_count < ura_lan_index_t'(URA_LAN_MIN_LANES));
+    end
+  end
+
+  // A lane that unlocks in DESKEW leaves the set for good. We rebuild the use
+  // mask, width and map, which take URA_LAN_REMAP_CYCLES to settle, on every
+  // entry to DESKEW as well, because a lane that unlocks in the last cycles of
+  // TRAIN leaves the set after the registers have loaded for the last time. Before
+  // alignment the FIFOs stay flushed until then, so alignment starts again on
+  // the new set. Once aligned the other lanes stay aligned and reads go on,
+  // and only logical lane 0, which carries the peer's aligned bit and CONFIG
+  // record, moves to a live lane.
+  assign set_lanes = reversed_q ? locked_reversed : locked_straight;
+  assign lane_dropped = deskewing && ((good_lanes_q & ~set_lanes) != '0);
+  assign remapping = deskewing && (lane_dropped || (remap_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remap_q <= '0;
+    end else if (!deskewing) begin
+      remap_q <= URA_LAN_REMAP_BITS'(URA_LAN_REMAP_CYCLES);
+    end else if (lane_dropped) begin
+      remap_q <= URA_LAN_REMAP_BITS'(URA_LAN_REMAP_CYCLES);
+    end else if (remap_q != '0) begin
+      remap_q <= remap_q - 1'b1;
     end
   end
 
@@ -277,7 +343,7 @@ module ura_lan_rx
     if (!rst_n) begin
       use_lanes_q <= '0;
       width_q <= URA_WIDTH_16;
-    end else if (locking) begin
+    end else if (locking || remapping) begin
       use_lanes_q <= use_next;
       width_q <= ura_lan_pick_width(use_count, csr_rx_width_cap);
     end
@@ -286,7 +352,7 @@ module ura_lan_rx
   ura_lan_map u_map (
       .clk(clk),
       .rst_n(rst_n),
-      .map_load(locking),
+      .map_load(locking || remapping),
       .map_use_lanes(use_lanes_q),
       .map_width(width_q),
       .map_physical(map_physical),
@@ -325,7 +391,9 @@ module ura_lan_rx
 
   // Link-down notice from the peer on at least three lanes. While locking we
   // take it only once a lane has locked, because until the peer follows us
-  // into RECOVERY it may still send flit payload.
+  // into RECOVERY it may still send flit payload. Lanes unlock again when the
+  // notice words start, so we remember that one has locked since the last
+  // lock clear.
   always_comb begin
     notice_lanes = '0;
     for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
@@ -335,10 +403,20 @@ module ura_lan_rx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ever_locked_q <= 1'b0;
+    end else if (lock_clear) begin
+      ever_locked_q <= 1'b0;
+    end else if (locked_any != '0) begin
+      ever_locked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       peer_down_q <= 1'b0;
     end else begin
       peer_down_q <= (notice_lanes >= ura_lan_index_t'(URA_LAN_LOST_LANES)) &&
-          (!locking || ((locked_straight | locked_reversed) != '0));
+          (!locking || ever_locked_q);
     end
   end
 
@@ -361,7 +439,7 @@ module ura_lan_rx
   assign all_hold = &(head_hold | ~read_lanes);
   assign all_valid = &(head_valid | ~read_lanes);
   assign overfill = |(head_overfill & read_lanes);
-  assign read_fire = (aligned_q || (aligning && seek_q && all_hold)) && all_valid;
+  assign read_fire = (aligned_q || (aligning && seek_q && !remapping && all_hold)) && all_valid;
   // A bit error in a target word leaves its lane without a hold, and the others
   // overfill. We then flush every FIFO and pick a new target, because popping
   // one word a cycle cannot drain a FIFO that is written every cycle.
@@ -388,7 +466,9 @@ module ura_lan_rx
       target_q <= '0;
       aligned_q <= 1'b0;
     end else if (aligning) begin
-      if (!seek_q) begin
+      if (remapping) begin
+        seek_q <= 1'b0;
+      end else if (!seek_q) begin
         if (reference_deskew) begin
           seek_q   <= 1'b1;
           target_q <= reference_word.count + URA_LAN_ALIGN_AHEAD;
@@ -461,11 +541,13 @@ module ura_lan_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q  <= 1'b0;
+      beat_lanes_q  <= '0;
       beat_marker_q <= 1'b0;
       beat_flit_q   <= 1'b0;
       flit_valid_q  <= 1'b0;
     end else begin
       beat_valid_q  <= read_fire;
+      beat_lanes_q  <= read_lanes;
       beat_marker_q <= read_fire && ctl_rx_framing_enable && beat_marker;
       beat_flit_q   <= read_fire && ctl_rx_framing_enable && beat_flit;
       flit_valid_q  <= read_fire && ctl_rx_framing_enable && beat_flit && sub_last;
@@ -497,16 +579,36 @@ module ura_lan_rx
 
   assign rx_csr_word_lane = word_lane_q;
   assign lan_itg_valid_r2 = flit_valid_q;
-  assign lan_itg_flit_r2 = flit_words_q;
+  assign lan_itg_flit_r2  = flit_words_q;
 
-  // Peer progress and CONFIG record parts from logical lane 0
-  assign first_word = flit_words_q[0];
-  assign cfg_word = flit_words_q[0];
-  assign cfg_word_ok = (cfg_word.tag == URA_LAN_TAG_CONFIG) && ura_lan_crc_ok(flit_words_q[0]);
-  assign rx_ctl_peer_aligned = beat_valid_q && ura_lan_crc_ok(
-      flit_words_q[0]
-  ) && (((first_word.tag == URA_LAN_TAG_DESKEW) && first_word.flag) ||
-        (cfg_word.tag == URA_LAN_TAG_CONFIG));
+  // Peer progress and CONFIG record parts. Every lane carries the same word,
+  // so we take the aligned bit from any read lane and each CONFIG part from
+  // the lowest read lane with a good one, and a lane that dies after
+  // alignment cannot hold up CONFIG.
+  for (genvar lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin : g_beat_check
+    /* verilator lint_off UNUSEDSIGNAL */  // only tag and flag are read
+    ura_lan_ctl_word_t word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic word_ok;
+    assign word = beat_q[lane];
+    assign word_ok = beat_lanes_q[lane] && ura_lan_crc_ok(beat_q[lane]);
+    assign beat_config[lane] = word_ok && (beat_q[lane][31:27] == URA_LAN_TAG_CONFIG);
+    assign beat_aligned[lane] = beat_config[lane] ||
+        (word_ok && (word.tag == URA_LAN_TAG_DESKEW) && word.flag);
+  end
+
+  assign config_first = beat_config & (~beat_config + 1'b1);
+
+  always_comb begin
+    config_pick = '0;
+    for (int lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin
+      config_pick = config_pick | (beat_q[lane] & {URA_LANE_BITS{config_first[lane]}});
+    end
+  end
+
+  assign cfg_word = config_pick;
+  assign cfg_word_ok = (beat_config != '0);
+  assign rx_ctl_peer_aligned = beat_valid_q && (beat_aligned != '0);
 
   assign cfg_accept = beat_valid_q && !beat_marker_q && !beat_flit_q && cfg_word_ok &&
       ((cfg_word.part == '0) || (cfg_run_q && (cfg_word.part == cfg_expect_q)));
@@ -546,7 +648,7 @@ module ura_lan_rx
       .clk(clk),
       .rst_n(rst_n),
       .health_clear(ctl_rx_state == URA_LINK_DOWN),
-      .health_relock(lock_clear),
+      .health_relock(lock_clear || lane_dropped),
       .framing(framing_q),
       .beat_marker(beat_marker_q),
       .beat_flit(beat_flit_q),
@@ -566,7 +668,8 @@ module ura_lan_rx
   assign rx_ctl_locked = locked_q;
   assign rx_ctl_peer_locked = peer_locked_q;
   assign rx_ctl_too_few = too_few_q;
-  assign rx_ctl_aligned = aligned_q;
+  // DESKEW must not end in the middle of a rebuild of the lane map
+  assign rx_ctl_aligned = aligned_q && !remapping;
   assign rx_ctl_framing = framing_q;
   assign rx_ctl_link_lost = link_lost;
   assign rx_ctl_lane_failed = |(failed & rx_in_use) || lost_lock;

@@ -13,6 +13,8 @@ module ura_lan_rx_lane
 
     input logic lock_clear,
     input logic lock_enable,
+    input logic watch_enable,
+    input logic watch_tick,
     input logic notice_enable,
     input logic [URA_LAN_NOTICE_BITS-1:0] notice_length,
     input logic fifo_clear,
@@ -47,8 +49,17 @@ module ura_lan_rx_lane
   /* verilator lint_off UNUSEDSIGNAL */  // the CRC is checked on the whole word
   ura_lan_ctl_word_t train_word;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic word_crc_ok;
   logic train_good;
   logic train_follows;
+  logic live_tag;
+  logic config_live;
+  ura_lan_count_t next_count;
+  logic word_live;
+  logic word_bad;
+  logic [URA_LAN_BAD_BITS-1:0] bad_q;
+  logic [URA_LAN_QUIET_BITS-1:0] quiet_q;
+  logic watch_lost;
   logic [RunBits-1:0] run_q;
   ura_lan_index_t last_lane_q;
   ura_lan_count_t last_count_q;
@@ -94,9 +105,9 @@ module ura_lan_rx_lane
 
   // Training word lock
   assign train_word = lane_word_q;
-  assign train_good = (train_word.tag == URA_LAN_TAG_TRAIN) && ura_lan_crc_ok(
-      lane_word_q
-  ) && ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
+  assign word_crc_ok = ura_lan_crc_ok(lane_word_q);
+  assign train_good = (train_word.tag == URA_LAN_TAG_TRAIN) && word_crc_ok &&
+      ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
   assign train_follows = (run_q != '0) && (train_word.lane == last_lane_q) &&
       (train_word.count == last_count_q + 1'b1);
 
@@ -107,12 +118,14 @@ module ura_lan_rx_lane
       last_count_q <= '0;
       locked_q <= 1'b0;
       reversed_q <= 1'b0;
-    end else if (lock_clear) begin
+    end else if (lock_clear || watch_lost) begin
       run_q <= '0;
       last_lane_q <= '0;
       last_count_q <= '0;
       locked_q <= 1'b0;
       reversed_q <= 1'b0;
+    end else if (locked_q && watch_enable && lane_valid_q) begin
+      last_count_q <= next_count;
     end else if (lock_enable && lane_valid_q && !locked_q) begin
       last_lane_q  <= train_word.lane;
       last_count_q <= train_word.count;
@@ -130,14 +143,51 @@ module ura_lan_rx_lane
     end
   end
 
+  // Lock watch. After lock every valid word must be a training or deskew word
+  // with the lane number we locked on and the next beat count, or a CONFIG
+  // word from a peer that has moved on while we are still in DESKEW. The
+  // predicted count advances on every valid word, so a damaged word costs one
+  // word. A lane unlocks after URA_LAN_BAD_LIMIT words in a row that are not
+  // live, or URA_LAN_QUIET_LIMIT set ticks with no word at all, and then needs
+  // four good training words again. A running notice is not counted as bad,
+  // so the notice rule rather than the lane count decides a peer that went
+  // DOWN.
+  assign live_tag = (train_word.tag == URA_LAN_TAG_TRAIN) || (train_word.tag == URA_LAN_TAG_DESKEW);
+  assign next_count = last_count_q + 1'b1;
+  assign config_live = (lane_word_q[31:27] == URA_LAN_TAG_CONFIG) && word_crc_ok;
+  assign word_live = lane_valid_q && (config_live || (live_tag && word_crc_ok &&
+      (train_word.lane == last_lane_q) && (train_word.count == next_count)));
+  assign word_bad = lane_valid_q && !word_live && !(notice_good && notice_follows);
+  assign watch_lost = watch_enable && ((bad_q == URA_LAN_BAD_BITS'(URA_LAN_BAD_LIMIT)) ||
+      (quiet_q == URA_LAN_QUIET_BITS'(URA_LAN_QUIET_LIMIT)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_q <= '0;
+    end else if (!locked_q || !watch_enable || watch_lost || word_live) begin
+      bad_q <= '0;
+    end else if (word_bad) begin
+      bad_q <= bad_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (!locked_q || !watch_enable || watch_lost || lane_valid_q) begin
+      quiet_q <= '0;
+    end else if (watch_tick) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
   // Link-down notice, the same word rules as training lock. A peer that is
   // still ACTIVE puts a marker on every lane after at most one marker interval
   // of flit beats, so a run longer than that cannot be payload. The run starts
   // again on any other word, so an old notice is forgotten once training words
   // come.
-  assign notice_good = (train_word.tag == URA_LAN_TAG_NOTICE) && ura_lan_crc_ok(
-      lane_word_q
-  ) && ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
+  assign notice_good = (train_word.tag == URA_LAN_TAG_NOTICE) && word_crc_ok &&
+      ((train_word.lane == StraightLane) || (train_word.lane == MirrorLane));
   assign notice_follows = (notice_run_q != '0) && (train_word.count == notice_count_q + 1'b1);
   assign notice_seen = (notice_run_q >= notice_length);
 
@@ -160,8 +210,10 @@ module ura_lan_rx_lane
     end
   end
 
-  assign locked_straight = locked_q && !reversed_q;
-  assign locked_reversed = locked_q && reversed_q;
+  // A lane that unlocks this cycle already shows unlocked, so DESKEW never
+  // aligns on it
+  assign locked_straight = locked_q && !reversed_q && !watch_lost;
+  assign locked_reversed = locked_q && reversed_q && !watch_lost;
 
   // Deskew FIFO. An empty FIFO shows the input register as its head, so the
   // last lane of a beat costs no extra cycle.
