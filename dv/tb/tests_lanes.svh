@@ -24,6 +24,19 @@ always @(posedge clk) begin
   irq_last_b <= irq_b;
 end
 
+// Tests that must keep the link enable LINK_DOWN and TRAIN_TIMEOUT in
+// IRQ_ENABLE and fail as the interrupt rises, before the ports of a link gone
+// DOWN can fail a transfer
+localparam logic [URA_APB_DATA_BITS-1:0] IRQ_DOWN_BITS = 32'h12;
+string irq_fail_label = "";
+
+always @(posedge clk) begin
+  if (irq_fail_label != "" && ((irq_a && !irq_last_a) || (irq_b && !irq_last_b))) begin
+    tb_fail($sformatf("%s: side %s raised IRQ_STATUS.LINK_DOWN or TRAIN_TIMEOUT at cycle %0d, expected the link to stay up",
+                      irq_fail_label, (irq_a && !irq_last_a) ? "A" : "B", cycle));
+  end
+end
+
 // Lane map of one direction: the logical lanes take the good lanes in
 // ascending order, lanes 0 to 15 and then the enabled spares, and the width
 // is the widest of 16, 8 and 4 within the cap that the good lanes can fill.
@@ -247,8 +260,9 @@ task automatic wait_active_no_down(string label, int timeout);
   end
 endtask
 
-// Fresh link-up of both sides with the given settings, as firmware does it
-task automatic lanes_bring_up(int lanes, logic [1:0] spares, ura_fec_e fec);
+// Fresh link-up request on both sides with the given settings, as firmware
+// does it
+task automatic lanes_start_up(int lanes, logic [1:0] spares, ura_fec_e fec);
   lane_cap = lanes;
   lane_spares = spares;
   lane_fec = fec;
@@ -265,6 +279,10 @@ task automatic lanes_bring_up(int lanes, logic [1:0] spares, ura_fec_e fec);
       firmware_b.ura_link_up(lanes, spares, fec);
     end
   join
+endtask
+
+task automatic lanes_bring_up(int lanes, logic [1:0] spares, ura_fec_e fec);
+  lanes_start_up(lanes, spares, fec);
   wait_active_no_down($sformatf("link-up at %0d lanes", lanes), BRINGUP_TIMEOUT);
   check_lanes_status($sformatf("link-up at %0d lanes", lanes));
   wait_active(fec);
@@ -620,20 +638,21 @@ task automatic test_recovery_one_replay();
   lane_traffic(40);
 endtask
 
-// Stream chunks whose payload holds training words on lanes 1 to 3 and notice
-// words on lanes 4 to 12, with beat counts that step by one from chunk to
-// chunk, as a 16-lane link with FEC on carries them. Chunk bytes 4l-3 to 4l
-// of a middle chunk travel on lane l.
+// Stream chunks whose payload holds training words on lanes 1 to 3, with the
+// locked bit clear or set, and notice words on lanes 4 to 12, with beat
+// counts that step by one from chunk to chunk, as a 16-lane link with FEC on
+// carries them. Chunk bytes 4l-3 to 4l of a middle chunk travel on lane l.
 localparam int NOTICE_CHUNKS = 400;
 
-function automatic void notice_packet(output logic [7:0] data[$]);
+function automatic void notice_packet(bit locked, int chunks, output logic [7:0] data[$]);
   logic [31:0] word;
   data.delete();
   for (int i = 0; i < URA_PAYLOAD_FEC_BYTES - 2 - 8; i++) data.push_back(8'h00);
-  for (int chunk = 1; chunk <= NOTICE_CHUNKS; chunk++) begin
+  for (int chunk = 1; chunk <= chunks; chunk++) begin
     data.push_back(8'h00);
     for (int lane = 1; lane <= 12; lane++) begin
-      word = {(lane < 4) ? TRAINING_TAG : 8'h2B, 5'(lane), 3'b000, 8'(chunk), 8'h00};
+      word = {(lane < 4) ? TRAINING_TAG : 8'h2B, 5'(lane), 1'((lane < 4) && locked), 2'b00,
+              8'(chunk), 8'h00};
       word[7:0] = lane_crc8(word);
       for (int b = 0; b < 4; b++) data.push_back(word[8*b+:8]);
     end
@@ -649,7 +668,7 @@ task automatic test_notice_lookalike_payload();
   logic [7:0] data[$];
   errors_expected = 1;
   lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
-  notice_packet(data);
+  notice_packet(0, NOTICE_CHUNKS, data);
   for (int round = 0; round < 6; round++) begin
     int side;
     side = round % 2;
@@ -1386,6 +1405,7 @@ logic [URA_NUM_PHY_LANES-1:0] lock_forge_mask = '0;
 int lock_forge_dir = -1;
 longint unsigned lock_forged_cycles[$];
 int lock_forged_longest = 0;
+int lock_forged_count = 0;
 bit lock_forge_locked = 1;
 
 // A training word as a peer in RECOVERY sends it once its receiver is locked
@@ -1530,6 +1550,7 @@ task automatic report_forged_run(string label, int sender, longint unsigned from
   $display("%s: request at cycle %0d, sender left the framing at cycle %0d, %0d forged beats in between, longest run %0d",
            label, from, stop, count, longest);
   lock_forged_longest = longest;
+  lock_forged_count = count;
 endtask
 
 // One round: the sender streams the forged packet, and the receiver asks for
@@ -1757,6 +1778,491 @@ task automatic test_requests_while_training();
   lane_traffic(40);
 endtask
 
+// Lanes that stop or lock late in training ------------------------------------
+
+// From an arm cycle on, the first beat in which each transmitter sends locked
+// training words, deskew words or CONFIG words on at least 16 lanes, the lane
+// use and width of its first whole CONFIG record, and the cycle at which each
+// receive lane has taken 4 good training words in a row by the lock rule of
+// the lanes notes
+bit lock_watch = 0;
+longint unsigned tx_locked_at[SIDES];
+longint unsigned tx_deskew_at[SIDES];
+longint unsigned tx_config_at[SIDES];
+longint unsigned rx_lock_at[SIDES][URA_NUM_PHY_LANES];
+int rx_run[SIDES][URA_NUM_PHY_LANES];
+logic [URA_LANE_BITS-1:0] rx_previous[SIDES][URA_NUM_PHY_LANES];
+logic [15:0] tx_parts[SIDES][8];
+int tx_part_next[SIDES];
+logic [URA_NUM_PHY_LANES-1:0] tx_offered[SIDES];
+logic [1:0] tx_offered_width[SIDES];
+longint unsigned tx_offered_at[SIDES];
+
+// The first CONFIG record of one side, if its CONFIG words start no earlier
+// than a given cycle, must offer exactly the lanes and width expected
+int offer_side = -1;
+logic [URA_NUM_PHY_LANES-1:0] offer_mask;
+int offer_width;
+longint unsigned offer_after;
+string offer_label;
+
+function automatic void arm_lock_watch();
+  offer_side = -1;
+  for (int side = 0; side < SIDES; side++) begin
+    tx_locked_at[side] = 0;
+    tx_deskew_at[side] = 0;
+    tx_config_at[side] = 0;
+    tx_offered_at[side] = 0;
+    tx_part_next[side] = -1;
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      rx_lock_at[side][l] = 0;
+      rx_run[side][l] = 0;
+    end
+  end
+  lock_watch = 1;
+endfunction
+
+function automatic void watch_tx(int side,
+                                 logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
+  int locked, deskew, configs;
+  locked  = 0;
+  deskew  = 0;
+  configs = 0;
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    if (words[l] == '0 || words[l][7:0] != lane_crc8(words[l])) continue;
+    if (words[l][31:24] == TRAINING_TAG && words[l][18]) locked++;
+    if (words[l][31:24] == DESKEW_TAG) deskew++;
+    if (words[l][31:27] == 5'b11000) configs++;
+  end
+  if (locked >= URA_NUM_LANES && tx_locked_at[side] == 0) tx_locked_at[side] = cycle;
+  if (deskew >= URA_NUM_LANES && tx_deskew_at[side] == 0) tx_deskew_at[side] = cycle;
+  if (configs >= URA_NUM_LANES && tx_config_at[side] == 0) tx_config_at[side] = cycle;
+  if (configs >= URA_NUM_LANES) watch_config(side, words[0]);
+endfunction
+
+// CONFIG parts 0 to 7 in a row on lane 0. Record bits 33:16, in parts 1 and
+// 2, are the lanes offered to the peer and bits 12:11 the width.
+function automatic void watch_config(int side, logic [URA_LANE_BITS-1:0] word);
+  int part;
+  part = int'(word[26:24]);
+  if (part == 0) tx_part_next[side] = 0;
+  if (part != tx_part_next[side]) begin
+    tx_part_next[side] = -1;
+    return;
+  end
+  tx_parts[side][part] = word[23:8];
+  tx_part_next[side]++;
+  if (part != 7 || tx_offered_at[side] != 0) return;
+  tx_offered[side] = {tx_parts[side][2][1:0], tx_parts[side][1]};
+  tx_offered_width[side] = tx_parts[side][0][12:11];
+  tx_offered_at[side] = cycle;
+  if (side == offer_side && tx_config_at[side] >= offer_after &&
+      (tx_offered[side] != offer_mask || tx_offered_width[side] != 2'(width_code(offer_width)))) begin
+    tb_fail($sformatf(
+            "%s: side %s sent a CONFIG record at cycle %0d offering lanes %05x at width code %0d, expected lanes %05x at %0d lanes (code %0d)",
+            offer_label, side_name(side), cycle, tx_offered[side], tx_offered_width[side],
+            offer_mask, offer_width, width_code(offer_width)));
+  end
+endfunction
+
+// Lanes a receiver may offer in one direction: the good ones of 0 to 15 and
+// the enabled spares
+function automatic logic [URA_NUM_PHY_LANES-1:0] usable_mask(int dir);
+  logic [URA_NUM_PHY_LANES-1:0] failed, mask;
+  failed = dir_failed(dir);
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    mask[l] = !failed[l] && (l < URA_NUM_LANES || lane_spares[l-URA_NUM_LANES]);
+  end
+  return mask;
+endfunction
+
+function automatic void watch_rx(int side,
+                                 logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words,
+                                 logic [URA_NUM_PHY_LANES-1:0] valid);
+  logic [URA_LANE_BITS-1:0] word, previous;
+  bit good;
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    if (!valid[l]) continue;
+    word = words[l];
+    previous = rx_previous[side][l];
+    good = word[31:24] == TRAINING_TAG && word[7:0] == lane_crc8(word) &&
+        (int'(word[23:19]) == l || int'(word[23:19]) == URA_NUM_PHY_LANES - 1 - l);
+    if (good && rx_run[side][l] > 0 && word[23:19] == previous[23:19] &&
+        word[15:8] == 8'(previous[15:8] + 8'd1)) begin
+      rx_run[side][l]++;
+    end else begin
+      rx_run[side][l] = good ? 1 : 0;
+    end
+    rx_previous[side][l] = word;
+    if (rx_run[side][l] >= 4 && rx_lock_at[side][l] == 0) rx_lock_at[side][l] = cycle;
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (lock_watch) begin
+    if (phy_tx_ready_a) watch_tx(0, phy_tx_data_a);
+    if (phy_tx_ready_b) watch_tx(1, phy_tx_data_b);
+    watch_rx(0, phy_rx_data_a, phy_rx_valid_a);
+    watch_rx(1, phy_rx_data_b, phy_rx_valid_b);
+  end
+end
+
+// Transfers that a link which never went DOWN must not lose
+function automatic void check_nothing_lost(string label);
+  traffic_summary();
+  for (int d = 0; d < SIDES; d++) begin
+    if (model.slverr_reads[d] != 0 || model.slverr_writes[d] != 0 ||
+        model.packets_truncated[d] != 0 || model.packets_dropped[d] != 0 ||
+        model.msgs_dropped[d] != 0) begin
+      tb_fail($sformatf(
+              "%s: %s->%s had %0d SLVERR reads, %0d SLVERR writes, %0d truncated and %0d dropped packets and %0d dropped messages, expected none without a DOWN",
+              label, side_name(d), side_name(1 - d), model.slverr_reads[d],
+              model.slverr_writes[d], model.packets_truncated[d], model.packets_dropped[d],
+              model.msgs_dropped[d]));
+    end
+  end
+endfunction
+
+task automatic check_no_train_timeout(string label);
+  logic [URA_APB_DATA_BITS-1:0] irq_status;
+  for (int side = 0; side < SIDES; side++) begin
+    fw_read(side, REG_IRQ_STATUS, irq_status);
+    if (irq_status[4]) begin
+      tb_fail($sformatf("%s: side %s IRQ_STATUS.TRAIN_TIMEOUT set (IRQ_STATUS %02x)", label,
+                        side_name(side), irq_status));
+    end
+  end
+endtask
+
+localparam int DEATH_MARKER_INTERVAL = 32;
+localparam int DEATH_TRAIN_TIMEOUT = 20_000;
+localparam int DEATH_POLL_TIMEOUT = 5_000;
+
+// Cycles for a dead lane's words to reach the receiver: the channel's own
+// cycle, up to 3 of skew and the input register, with margin
+localparam int DEATH_SETTLE = 8;
+
+// The peer asks for a recovery under traffic of every kind both ways, and one
+// of our receive lanes in use dies once we have followed it: 12 to 70 cycles
+// after the request, with our lanes locked again and the wait on the locked
+// set still running, or just after our transmitter starts its deskew words.
+// The recovery must end without DOWN, with the lane out of LANE_GOOD and a
+// spare in its place.
+task automatic lane_death_round(int peer, bit silent, bit in_deskew);
+  int us, lane;
+  int in_use[$], lanes[$];
+  longint unsigned request, locked, first, last, died;
+  logic [URA_APB_DATA_BITS-1:0] value;
+  logic [URA_NUM_PHY_LANES-1:0] expected;
+  string label, kind, where;
+  us = 1 - peer;
+  used_lanes(peer, in_use);
+  in_use.shuffle();
+  lane = in_use[0];
+  if (silent) kind = "silent (valid low)";
+  else kind = "stuck at zero (valid high)";
+  if (in_deskew) where = "in DESKEW";
+  else where = "in the wait on the locked lanes";
+  label = $sformatf("%s->%s lane %0d %s %s", side_name(peer), side_name(us), lane, kind, where);
+  expected = ~dir_failed(peer);
+  irq_fail_label = label;
+  queue_all_traffic(0, 10);
+  queue_all_traffic(1, 10);
+  repeat ($urandom_range(300, 1200)) @(posedge clk);
+  arm_lock_watch();
+  request = 0;
+  locked = 0;
+  died = 0;
+  fork
+    recover_without_down(label);
+    begin
+      @(posedge clk);
+      if (peer == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      request = cycle;
+
+      if (in_deskew) begin
+        while (tx_deskew_at[us] == 0) begin
+          if (cycle - request > DEATH_POLL_TIMEOUT) begin
+            tb_fail($sformatf("%s: side %s sent no deskew words within %0d cycles of the request",
+                              label, side_name(us), DEATH_POLL_TIMEOUT));
+          end
+          @(posedge clk);
+        end
+        repeat ($urandom_range(0, 2)) @(posedge clk);
+      end else begin
+        // We follow at our next marker beat and lock again on the peer's training words
+        do begin
+          fw_read(us, REG_LINK_STATUS, value);
+          if (cycle - request > DEATH_POLL_TIMEOUT) begin
+            tb_fail($sformatf("%s: side %s not in RECOVERY within %0d cycles of the request",
+                              label, side_name(us), DEATH_POLL_TIMEOUT));
+          end
+        end while (value[2:0] != 3'(URA_LINK_RECOVERY));
+        do begin
+          fw_read(us, REG_LANE_LOCKED, value);
+          if (cycle - request > DEATH_POLL_TIMEOUT) begin
+            tb_fail($sformatf("%s: side %s LANE_LOCKED %05x, not %05x within %0d cycles",
+                              label, side_name(us), value[URA_NUM_PHY_LANES-1:0], expected,
+                              DEATH_POLL_TIMEOUT));
+          end
+        end while (value[URA_NUM_PHY_LANES-1:0] != expected);
+        locked = cycle;
+        first = (locked > request + 12) ? locked : request + 12;
+        last = (request + 70 < locked + 60) ? request + 70 : locked + 60;
+        if (first > last) begin
+          tb_fail($sformatf("stimulus: %s: side %s read all lanes locked %0d cycles after the request, past the window of 12 to 70 cycles",
+                            label, side_name(us), locked - request));
+        end
+        first += longint'($urandom_range(0, 32'(last - first)));
+        while (cycle < first) @(posedge clk);
+      end
+
+      // The lane must die while our side still waits on its lanes
+      if (tx_locked_at[us] != 0 && !in_deskew) begin
+        tb_fail($sformatf("stimulus: %s: side %s sent its locked bit at cycle %0d, before the lane died",
+                          label, side_name(us), tx_locked_at[us]));
+      end
+      if (tx_config_at[us] != 0) begin
+        tb_fail($sformatf("stimulus: %s: side %s sent CONFIG words at cycle %0d, before the lane died",
+                          label, side_name(us), tx_config_at[us]));
+      end
+      lanes = '{lane};
+      fail_lanes(peer, lanes, silent, 32'h0);
+      died = cycle;
+      offer_mask = usable_mask(peer);
+      offer_width = lane_width[peer];
+      offer_after = died + DEATH_SETTLE;
+      offer_label = label;
+      offer_side = us;
+      $display("%s: request at cycle %0d, all lanes of side %s locked by cycle %0d, deskew words sent at %0d, lane dead from cycle %0d",
+               label, request, side_name(us), locked, tx_deskew_at[us], died + 1);
+    end
+  join
+  $display("%s: side %s sent its locked bit at cycle %0d, CONFIG words at cycle %0d and a record offering lanes %05x at cycle %0d",
+           label, side_name(us), tx_locked_at[us], tx_config_at[us], tx_offered[us],
+           tx_offered_at[us]);
+  if (tx_config_at[us] < died + DEATH_SETTLE) begin
+    tb_fail($sformatf("stimulus: %s: side %s sent CONFIG words at cycle %0d, within %0d cycles of the lane death",
+                      label, side_name(us), tx_config_at[us], DEATH_SETTLE));
+  end
+  offer_side = -1;
+  drain(DRAIN_TIMEOUT);
+  check_no_train_timeout(label);
+  irq_fail_label = "";
+endtask
+
+// Four rounds: a stuck lane each way, then a silent one, so both spares end
+// up in use in both directions
+task automatic lane_death_rounds(bit in_deskew);
+  int first_peer;
+  errors_expected = 1;
+  set_marker_interval(DEATH_MARKER_INTERVAL);
+  write_both(REG_TRAIN_TIMEOUT, 32'(DEATH_TRAIN_TIMEOUT));
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  write_both(REG_IRQ_ENABLE, IRQ_DOWN_BITS);
+  set_backpressure(10, 10, 5);
+  set_write_backpressure(10, 10, 5);
+  set_stream_backpressure(10, 10);
+  set_message_backpressure(10, 10);
+  first_peer = int'($urandom_range(0, 1));
+  for (int round = 0; round < 4; round++) begin
+    lane_death_round(first_peer ^ (round % 2), round >= 2, in_deskew);
+  end
+  write_both(REG_IRQ_ENABLE, 32'h0);
+  if (in_deskew) check_nothing_lost("lane deaths in DESKEW");
+  else check_nothing_lost("lane deaths in the lock wait");
+endtask
+
+task automatic test_lane_dies_lock_wait();
+  lane_death_rounds(0);
+endtask
+
+task automatic test_lane_dies_deskew();
+  lane_death_rounds(1);
+endtask
+
+// Receive lane l is l mod 4 cycles late, within the 3 cycles of skew allowed
+function automatic void skew_by_lane();
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    channel_ab.skew[l] = l % 4;
+    channel_ba.skew[l] = l % 4;
+  end
+endfunction
+
+localparam int LATE_MARKER_INTERVAL = 64;
+localparam int SLOW_RATE_DIVIDER = 4;
+
+// A bring-up at a beat every 4 cycles in which the first words training words
+// of lane late arrive with a beat count bit flipped in both directions, so
+// that lane locks that many beats after the others. Each receiver must wait
+// MARKER_INTERVAL + 64 beats after the lane locked before its training words
+// show the locked bit, and bring the link up at 16 lanes with the lane good.
+task automatic late_lane_bring_up(int late, int words, logic [1:0] spares);
+  logic [URA_APB_DATA_BITS-1:0] status, good;
+  longint unsigned others, bound;
+  longint signed after;
+  int hits[SIDES];
+  string label, problems;
+  label = $sformatf("lane %0d with its first %0d training words damaged, SPARE_MASK %0d", late,
+                    words, spares);
+  bound = longint'((LATE_MARKER_INTERVAL + 64 - 1) * SLOW_RATE_DIVIDER);
+  channel_ab.aim_words(late, 32'hFFF8_0000, {TRAINING_TAG, 5'(late), 19'h0}, 0, 8, words);
+  channel_ba.aim_words(late, 32'hFFF8_0000, {TRAINING_TAG, 5'(late), 19'h0}, 0, 8, words);
+  arm_lock_watch();
+  lanes_start_up(16, spares, URA_FEC_SSC3);
+  wait_active_no_down(label, BRINGUP_TIMEOUT);
+  hits = '{channel_ab.word_aim_hits, channel_ba.word_aim_hits};
+
+  problems = "";
+  for (int side = 0; side < SIDES; side++) begin
+    fw_read(side, REG_LINK_STATUS, status);
+    fw_read(side, REG_LANE_GOOD, good);
+    others = 0;
+    for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+      if (l != late && rx_lock_at[side][l] > others) others = rx_lock_at[side][l];
+    end
+    after = longint'(tx_locked_at[side]) - longint'(rx_lock_at[side][late]);
+    $display("%s: side %s lanes locked by cycle %0d, lane %0d at cycle %0d, locked bit sent at cycle %0d (%0d cycles later), LANE_GOOD %05x, RX_WIDTH code %0d",
+             label, side_name(side), others, late, rx_lock_at[side][late], tx_locked_at[side],
+             after, good[URA_NUM_PHY_LANES-1:0], status[7:6]);
+    if (hits[1-side] != words) begin
+      tb_fail($sformatf("stimulus: %s: %0d words damaged toward side %s", label, hits[1-side],
+                        side_name(side)));
+    end
+
+    // The lane may never lock if its peer stops training before it does.
+    // The first side found wrong is reported.
+    if (problems != "") continue;
+    if (rx_lock_at[side][late] == 0) begin
+      problems = $sformatf(
+          "side %s sent its locked bit %0d cycles after its other lanes locked and before lane %0d locked",
+          side_name(side), longint'(tx_locked_at[side]) - longint'(others), late);
+    end else if (after < longint'(bound)) begin
+      problems = $sformatf("side %s sent its locked bit %0d cycles after lane %0d locked",
+                           side_name(side), after, late);
+    end
+    if (problems != "") begin
+      problems = {problems, $sformatf(
+                  ", expected at least %0d (MARKER_INTERVAL + 63 beats)", bound)};
+    end
+    if (good[URA_NUM_PHY_LANES-1:0] != ALL_LANES || status[7:6] != 2'(width_code(16))) begin
+      if (problems == "") problems = $sformatf("side %s", side_name(side));
+      else problems = {problems, ", and"};
+      problems = {problems, $sformatf(" LANE_GOOD %05x at RX_WIDTH code %0d, expected %05x at 16 lanes",
+                                      good[URA_NUM_PHY_LANES-1:0], status[7:6], ALL_LANES)};
+    end
+  end
+  if (problems != "") tb_fail({label, ": ", problems});
+  check_lanes_status(label);
+  wait_active(URA_FEC_SSC3);
+  lane_traffic(40);
+endtask
+
+// Lane 3 late by 40 words with no spare, then lane 5 late by 60 with both
+// spares, at MARKER_INTERVAL 64 and a beat every 4 cycles
+task automatic test_late_lane_reduced_rate();
+  set_marker_interval(LATE_MARKER_INTERVAL);
+  skew_by_lane();
+  set_rate(SLOW_RATE_DIVIDER);
+  late_lane_bring_up(3, 40, 2'b00);
+  lanes_take_down();
+  late_lane_bring_up(5, 60, 2'b11);
+endtask
+
+localparam int PAYLOAD_TRAINING_CHUNKS = 1200;
+
+// The sender streams chunks with locked training words on lanes 1 to 3 and
+// notice words on lanes 4 to 12, and the receiver asks for a recovery just
+// after one of its own marker beats, so the sender stays ACTIVE and forges
+// those words for most of a marker period. Returns the forged beats the
+// sender put on its lanes between the request and its own training words.
+task automatic payload_training_round(int sender, int round, int interval, logic [7:0] data[$],
+                                      output int forged);
+  int receiver;
+  longint unsigned start, request, exits;
+  string label;
+  receiver = 1 - sender;
+  label = $sformatf("%s->%s locked training words on lanes 1 to 3 at a beat every %0d cycles, MARKER_INTERVAL %0d, round %0d",
+                    side_name(sender), side_name(receiver), SLOW_RATE_DIVIDER, interval,
+                    round + 1);
+  lock_forged_cycles.delete();
+  forged_cycles.delete();
+  lock_forge_dir = sender;
+  forge_watch_dir = sender;
+  irq_fail_label = label;
+  if (sender == 0) source_a.queue_data_packet(data);
+  else source_b.queue_data_packet(data);
+  start = cycle;
+  while (lock_forged_cycles.size() < 32) begin
+    if (cycle - start > 20_000) tb_fail($sformatf("%s: the stream never forged a beat", label));
+    @(posedge clk);
+  end
+
+  fork
+    recover_without_down(label);
+    begin
+      @(posedge clk);
+      exits = (sender == 0) ? monitor_ab.exits : monitor_ba.exits;
+      if (receiver == 0) begin
+        wait (monitor_ab.period_beat == 1);
+        request = cycle;
+        firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      end else begin
+        wait (monitor_ba.period_beat == 1);
+        request = cycle;
+        firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      end
+      if (sender == 0) wait (monitor_ab.exits > exits);
+      else wait (monitor_ba.exits > exits);
+      report_forged_run(label, sender, request);
+    end
+  join
+  lock_forge_dir = -1;
+  forge_watch_dir = -1;
+  forged = lock_forged_count;
+  drain(DRAIN_TIMEOUT);
+  irq_fail_label = "";
+endtask
+
+// MARKER_INTERVAL 132 to 252 at a beat every 4 cycles with skewed lanes. Each
+// side in turn receives the forged stream and asks for a recovery, and every
+// recovery must end ACTIVE without DOWN. A round counts only if the sender
+// forged for at least half a marker period after the request, and each side
+// gets up to three rounds to see one.
+task automatic test_payload_training_reduced_rate();
+  logic [7:0] data[$];
+  int interval, forged, round;
+  bit seen;
+  interval = test_knob("MARKER_INTERVAL", 4 * int'($urandom_range(33, 63)));
+  errors_expected = 1;
+  set_marker_interval(interval);
+  skew_by_lane();
+  set_rate(SLOW_RATE_DIVIDER);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  write_both(REG_IRQ_ENABLE, IRQ_DOWN_BITS);
+  set_stream_backpressure(0, 0);
+  notice_packet(1, PAYLOAD_TRAINING_CHUNKS, data);
+  lock_forge_locked = 1;
+  lock_forge_mask = lane_range(1, 3);
+  round = 0;
+  for (int sender = 0; sender < SIDES; sender++) begin
+    seen = 0;
+    for (int attempt = 0; attempt < 3 && !seen; attempt++) begin
+      payload_training_round(sender, round, interval, data, forged);
+      round++;
+      seen = forged >= interval / 2;
+    end
+    if (!seen) begin
+      tb_fail($sformatf("stimulus: side %s never forged half a marker period (%0d beats) after a request in 3 rounds",
+                        side_name(sender), interval / 2));
+    end
+  end
+  write_both(REG_IRQ_ENABLE, 32'h0);
+  check_nothing_lost("forged locked training words");
+  lane_traffic(40);
+endtask
+
 // Test selection for this group
 function automatic bit lanes_has(string name);
   return name inside {"degrade_16_to_8", "degrade_8_to_4", "repair_one_spare",
@@ -1767,7 +2273,9 @@ function automatic bit lanes_has(string name);
                       "ber_marker_window", "notice_payload_all_beats",
                       "recovery_single_replay", "recovery_one_replay",
                       "notice_lookalike_payload", "forged_lock_recovery",
-                      "table_write_recovery", "requests_while_training"};
+                      "table_write_recovery", "requests_while_training",
+                      "lane_dies_lock_wait", "lane_dies_deskew", "late_lane_reduced_rate",
+                      "payload_training_reduced_rate"};
 endfunction
 
 function automatic void lanes_setup(string name);
@@ -1804,3 +2312,7 @@ endfunction
 `URA_TEST_THEN(forged_lock_recovery, check_recoveries)
 `URA_TEST_THEN(table_write_recovery, check_recoveries)
 `URA_TEST_THEN(requests_while_training, check_recoveries)
+`URA_TEST_THEN(lane_dies_lock_wait, check_recoveries)
+`URA_TEST_THEN(lane_dies_deskew, check_recoveries)
+`URA_TEST_THEN(late_lane_reduced_rate, check_recoveries)
+`URA_TEST_THEN(payload_training_reduced_rate, check_recoveries)

@@ -47,13 +47,14 @@ module ura_tb_channel
   logic [URA_LANE_BITS-1:0] fail_word[URA_NUM_PHY_LANES];
   longint unsigned failed_at[URA_NUM_PHY_LANES];
 
-  // Aimed word error: one bit of the first word on a lane whose masked bits
+  // Aimed word error: one bit of the first words on a lane whose masked bits
   // match, after skipping a number of matches. Works in every link state.
   int word_aim_lane = -1;
   logic [URA_LANE_BITS-1:0] word_aim_mask;
   logic [URA_LANE_BITS-1:0] word_aim_value;
   int word_aim_skip = 0;
   int word_aim_bit = 0;
+  int word_aim_left = 0;
   int word_aim_hits = 0;
   logic [URA_LANE_BITS-1:0] word_aim_seen;
   longint unsigned word_aim_cycle = 0;
@@ -259,11 +260,19 @@ module ura_tb_channel
 
   function automatic void aim_word(int lane, logic [URA_LANE_BITS-1:0] mask,
                                    logic [URA_LANE_BITS-1:0] value, int skip, int bit_index);
+    aim_words(lane, mask, value, skip, bit_index, 1);
+  endfunction
+
+  // The same for the next count matching words in a row
+  function automatic void aim_words(int lane, logic [URA_LANE_BITS-1:0] mask,
+                                    logic [URA_LANE_BITS-1:0] value, int skip, int bit_index,
+                                    int count);
     word_aim_lane  = lane;
     word_aim_mask  = mask;
     word_aim_value = value;
     word_aim_skip  = skip;
     word_aim_bit   = bit_index;
+    word_aim_left  = count;
     word_aim_hits  = 0;
   endfunction
 
@@ -467,7 +476,8 @@ module ura_tb_channel
           word[word_aim_lane][word_aim_bit] ^= 1'b1;
           word_aim_hits++;
           word_aim_cycle = cycle;
-          word_aim_lane = -1;
+          word_aim_left--;
+          if (word_aim_left <= 0) word_aim_lane = -1;
         end
       end
       if (log_lane >= 0) begin
