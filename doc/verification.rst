@@ -697,6 +697,70 @@ every lane out of use carries a zero word after each flit load.
        Every recovery must end ACTIVE with no DOWN, and both monitors must
        have seen the forged training words on lanes 1 to 3
      - passes
+   * - ``lane_dies_lock_wait``
+     - ``MARKER_INTERVAL`` 32, ``TRAIN_TIMEOUT`` 20,000, every kind of
+       traffic both ways at full rate, both spares enabled. One side asks
+       for a recovery, and once the other reads RECOVERY and every live
+       lane in ``LANE_LOCKED``, one of its receive lanes in use dies 12 to
+       70 cycles after the request, while it still waits on the locked set.
+       The lane is stuck at zero with valid high in one round each way, then
+       silent with valid low in one round each way. Every recovery must end
+       ACTIVE with no interrupt from ``LINK_DOWN`` or ``TRAIN_TIMEOUT``
+       (both enabled), the first CONFIG record the receiver sends must offer
+       exactly the live lanes, and the lane must be out of ``LANE_GOOD`` with
+       a spare in its place at 16 lanes. No SLVERR, truncated or dropped
+       packet or dropped message is allowed. The round fails as a stimulus
+       fault if the receiver had sent its locked bit before the lane died
+     - passes on seeds 1 and 2, about 1 s of CPU time each. Before a lane
+       that stops delivering left the locked set, the dead lane stayed in
+       it and both seeds went DOWN on the training timeout, 20,000 cycles
+       after the request
+   * - ``lane_dies_deskew``
+     - the same, with the lane dying as the peer's transmitter sends its
+       first deskew word, so that the lane takes no part in the receiving
+       side's alignment. The round fails as a stimulus fault if the
+       receiving side sends its first deskew words more than 8 cycles after
+       the death (the lane could then unlock before DESKEW) or CONFIG words
+       within 8 cycles of it. A lane that dies after alignment is not
+       tested here. At full rate the receiving side often leaves DESKEW
+       fewer than 8 words after its alignment, before a dead lane can
+       unlock, so the outcome would depend on timing
+     - passes on seeds 1 and 2, about 1 s of CPU time each. Before a lane
+       that stops delivering left the set in DESKEW, both seeds stayed in
+       DESKEW until the training timeout, 20,000 cycles after the request
+   * - ``late_lane_reduced_rate``
+     - ``MARKER_INTERVAL`` 64, a beat every 4 cycles, receive lane l skewed
+       by l mod 4 cycles in both directions. The first 40 training words of
+       lane 3 each way arrive with a beat count bit flipped, so lane 3 locks
+       about 40 beats after the others, with no spare enabled. Then the same
+       with the first 60 words of lane 5 and both spares. Each side must
+       send its locked bit no earlier than ``MARKER_INTERVAL`` + 63 beats
+       (508 cycles) after the testbench saw the late lane take its fourth
+       good training word in a row, and the link must come up at 16 lanes
+       with every lane in ``LANE_GOOD``
+     - passes on seeds 1 and 2, with the locked bit 520 cycles after lane 3
+       locked and 522 after lane 5. Before the wait was counted in beats,
+       both sides sent it 136 cycles after their other lanes locked and
+       before lane 3 locked, and came up at 8 lanes with ``LANE_GOOD``
+       0x3FFF7
+   * - ``payload_training_reduced_rate``
+     - ``MARKER_INTERVAL`` drawn from 132 to 252, a beat every 4 cycles, the
+       skew above, FEC on, 16 lanes. A dense packet whose chunks put
+       training words with the locked bit set on lanes 1 to 3 and notice
+       words on lanes 4 to 12, beat counts one apart from flit to flit, and
+       the receiving side asks for a recovery one beat after its own marker
+       beat, so the sender stays ACTIVE until its next marker beat and
+       forges until its window of unacknowledged flits is full. Each side in
+       turn, until the sender has stayed ACTIVE for at
+       least half a marker period after a request and forged at least 32
+       beats in that time (up to three rounds per side).
+       Every recovery must end ACTIVE with no DOWN and no ``LINK_DOWN`` or
+       ``TRAIN_TIMEOUT`` interrupt, and every packet must arrive intact
+     - passes on seeds 1 and 2 (``MARKER_INTERVAL`` 172 and 232), each
+       sender staying ACTIVE 175 and 235 beats after the request and forging
+       62 of them, as many as its window of 63 unacknowledged flits allows.
+       Before the wait was counted in beats, side B went DOWN in the first
+       round of both seeds
 
 The peer bound in ``peer_down_below_4`` is two marker periods plus 64 cycles
 between the two ``LINK_DOWN`` interrupts. It is looser than the bound the

@@ -32,8 +32,8 @@ string irq_fail_label = "";
 
 always @(posedge clk) begin
   if (irq_fail_label != "" && ((irq_a && !irq_last_a) || (irq_b && !irq_last_b))) begin
-    tb_fail($sformatf("%s: side %s raised IRQ_STATUS.LINK_DOWN or TRAIN_TIMEOUT at cycle %0d, expected the link to stay up",
-                      irq_fail_label, (irq_a && !irq_last_a) ? "A" : "B", cycle));
+    tb_fail($sformatf("%s: side %s raised IRQ_STATUS.LINK_DOWN or TRAIN_TIMEOUT at cycle %0d, expected the link to stay up%s",
+                      irq_fail_label, (irq_a && !irq_last_a) ? "A" : "B", cycle, watch_note()));
   end
 end
 
@@ -1865,6 +1865,22 @@ function automatic void watch_config(int side, logic [URA_LANE_BITS-1:0] word);
   end
 endfunction
 
+// What the transmitters sent since the watch was armed, for a failure line
+function automatic string watch_note();
+  string text;
+  if (!lock_watch) return "";
+  text = " (first";
+  for (int side = 0; side < SIDES; side++) begin
+    text = {text, $sformatf(" %s: locked bit %0d, deskew %0d, CONFIG %0d", side_name(side),
+                            tx_locked_at[side], tx_deskew_at[side], tx_config_at[side])};
+    if (tx_offered_at[side] != 0) begin
+      text = {text, $sformatf(", record %05x at %0d", tx_offered[side], tx_offered_at[side])};
+    end
+    text = {text, ";"};
+  end
+  return {text.substr(0, text.len() - 2), ")"};
+endfunction
+
 // Lanes a receiver may offer in one direction: the good ones of 0 to 15 and
 // the enabled spares
 function automatic logic [URA_NUM_PHY_LANES-1:0] usable_mask(int dir);
@@ -1945,9 +1961,9 @@ localparam int DEATH_SETTLE = 8;
 // The peer asks for a recovery under traffic of every kind both ways, and one
 // of our receive lanes in use dies once we have followed it: 12 to 70 cycles
 // after the request, with our lanes locked again and the wait on the locked
-// set still running, or just after our transmitter starts its deskew words.
-// The recovery must end without DOWN, with the lane out of LANE_GOOD and a
-// spare in its place.
+// set still running, or as the peer sends its first deskew word, so that the
+// lane cannot take part in our alignment. The recovery must end without
+// DOWN, with the lane out of LANE_GOOD and a spare in its place.
 task automatic lane_death_round(int peer, bit silent, bit in_deskew);
   int us, lane;
   int in_use[$], lanes[$];
@@ -1961,7 +1977,7 @@ task automatic lane_death_round(int peer, bit silent, bit in_deskew);
   lane = in_use[0];
   if (silent) kind = "silent (valid low)";
   else kind = "stuck at zero (valid high)";
-  if (in_deskew) where = "in DESKEW";
+  if (in_deskew) where = "in DESKEW before alignment";
   else where = "in the wait on the locked lanes";
   label = $sformatf("%s->%s lane %0d %s %s", side_name(peer), side_name(us), lane, kind, where);
   expected = ~dir_failed(peer);
@@ -1982,14 +1998,13 @@ task automatic lane_death_round(int peer, bit silent, bit in_deskew);
       request = cycle;
 
       if (in_deskew) begin
-        while (tx_deskew_at[us] == 0) begin
+        while (tx_deskew_at[peer] == 0) begin
           if (cycle - request > DEATH_POLL_TIMEOUT) begin
             tb_fail($sformatf("%s: side %s sent no deskew words within %0d cycles of the request",
-                              label, side_name(us), DEATH_POLL_TIMEOUT));
+                              label, side_name(peer), DEATH_POLL_TIMEOUT));
           end
           @(posedge clk);
         end
-        repeat ($urandom_range(0, 2)) @(posedge clk);
       end else begin
         // We follow at our next marker beat and lock again on the peer's training words
         do begin
@@ -2035,16 +2050,28 @@ task automatic lane_death_round(int peer, bit silent, bit in_deskew);
       offer_after = died + DEATH_SETTLE;
       offer_label = label;
       offer_side = us;
-      $display("%s: request at cycle %0d, all lanes of side %s locked by cycle %0d, deskew words sent at %0d, lane dead from cycle %0d",
-               label, request, side_name(us), locked, tx_deskew_at[us], died + 1);
+      if (in_deskew) begin
+        $display("%s: request at cycle %0d, side %s sent deskew words at cycle %0d, lane dead from cycle %0d",
+                 label, request, side_name(peer), tx_deskew_at[peer], died + 1);
+      end else begin
+        $display("%s: request at cycle %0d, all lanes of side %s locked by cycle %0d, lane dead from cycle %0d",
+                 label, request, side_name(us), locked, died + 1);
+      end
     end
   join
-  $display("%s: side %s sent its locked bit at cycle %0d, CONFIG words at cycle %0d and a record offering lanes %05x at cycle %0d",
-           label, side_name(us), tx_locked_at[us], tx_config_at[us], tx_offered[us],
-           tx_offered_at[us]);
+  $display("%s: side %s sent its locked bit at cycle %0d, deskew words at %0d, CONFIG words at %0d and a record offering lanes %05x at %0d",
+           label, side_name(us), tx_locked_at[us], tx_deskew_at[us], tx_config_at[us],
+           tx_offered[us], tx_offered_at[us]);
   if (tx_config_at[us] < died + DEATH_SETTLE) begin
     tb_fail($sformatf("stimulus: %s: side %s sent CONFIG words at cycle %0d, within %0d cycles of the lane death",
                       label, side_name(us), tx_config_at[us], DEATH_SETTLE));
+  end
+
+  // In DESKEW the lane must still have been locked as we entered it, so we
+  // must be there before 8 of its dead words could arrive
+  if (in_deskew && tx_deskew_at[us] > died + DEATH_SETTLE) begin
+    tb_fail($sformatf("stimulus: %s: side %s sent its first deskew words at cycle %0d, more than %0d cycles after the lane died",
+                      label, side_name(us), tx_deskew_at[us], DEATH_SETTLE));
   end
   offer_side = -1;
   drain(DRAIN_TIMEOUT);
@@ -2056,6 +2083,7 @@ endtask
 // up in use in both directions
 task automatic lane_death_rounds(bit in_deskew);
   int first_peer;
+  lock_trace = $test$plusargs("FORGE_TRACE");
   errors_expected = 1;
   set_marker_interval(DEATH_MARKER_INTERVAL);
   write_both(REG_TRAIN_TIMEOUT, 32'(DEATH_TRAIN_TIMEOUT));
@@ -2162,6 +2190,7 @@ endtask
 // Lane 3 late by 40 words with no spare, then lane 5 late by 60 with both
 // spares, at MARKER_INTERVAL 64 and a beat every 4 cycles
 task automatic test_late_lane_reduced_rate();
+  lock_trace = $test$plusargs("FORGE_TRACE");
   set_marker_interval(LATE_MARKER_INTERVAL);
   skew_by_lane();
   set_rate(SLOW_RATE_DIVIDER);
@@ -2174,11 +2203,12 @@ localparam int PAYLOAD_TRAINING_CHUNKS = 1200;
 
 // The sender streams chunks with locked training words on lanes 1 to 3 and
 // notice words on lanes 4 to 12, and the receiver asks for a recovery just
-// after one of its own marker beats, so the sender stays ACTIVE and forges
-// those words for most of a marker period. Returns the forged beats the
-// sender put on its lanes between the request and its own training words.
+// after one of its own marker beats, so the sender stays ACTIVE for most of
+// a marker period. It forges those words until its window of unacknowledged
+// flits is full. Returns the forged beats the sender put on its lanes between
+// the request and its own training words, and the beats it stayed ACTIVE.
 task automatic payload_training_round(int sender, int round, int interval, logic [7:0] data[$],
-                                      output int forged);
+                                      output int forged, output int active);
   int receiver;
   longint unsigned start, request, exits;
   string label;
@@ -2221,6 +2251,10 @@ task automatic payload_training_round(int sender, int round, int interval, logic
   lock_forge_dir = -1;
   forge_watch_dir = -1;
   forged = lock_forged_count;
+  if (sender == 0) active = int'(monitor_ab.exit_cycle - request) / SLOW_RATE_DIVIDER;
+  else active = int'(monitor_ba.exit_cycle - request) / SLOW_RATE_DIVIDER;
+  $display("%s: the sender stayed ACTIVE %0d beats after the request and forged %0d of them",
+           label, active, forged);
   drain(DRAIN_TIMEOUT);
   irq_fail_label = "";
 endtask
@@ -2228,12 +2262,14 @@ endtask
 // MARKER_INTERVAL 132 to 252 at a beat every 4 cycles with skewed lanes. Each
 // side in turn receives the forged stream and asks for a recovery, and every
 // recovery must end ACTIVE without DOWN. A round counts only if the sender
-// forged for at least half a marker period after the request, and each side
-// gets up to three rounds to see one.
+// stayed ACTIVE for at least half a marker period after the request and
+// forged at least 32 beats in that time, and each side gets up to three
+// rounds to see one.
 task automatic test_payload_training_reduced_rate();
   logic [7:0] data[$];
-  int interval, forged, round;
+  int interval, forged, active, round;
   bit seen;
+  lock_trace = $test$plusargs("FORGE_TRACE");
   interval = test_knob("MARKER_INTERVAL", 4 * int'($urandom_range(33, 63)));
   errors_expected = 1;
   set_marker_interval(interval);
@@ -2249,12 +2285,12 @@ task automatic test_payload_training_reduced_rate();
   for (int sender = 0; sender < SIDES; sender++) begin
     seen = 0;
     for (int attempt = 0; attempt < 3 && !seen; attempt++) begin
-      payload_training_round(sender, round, interval, data, forged);
+      payload_training_round(sender, round, interval, data, forged, active);
       round++;
-      seen = forged >= interval / 2;
+      seen = active >= interval / 2 && forged >= 32;
     end
     if (!seen) begin
-      tb_fail($sformatf("stimulus: side %s never forged half a marker period (%0d beats) after a request in 3 rounds",
+      tb_fail($sformatf("stimulus: side %s never stayed ACTIVE for half a marker period (%0d beats) with 32 forged beats after a request in 3 rounds",
                         side_name(sender), interval / 2));
     end
   end
