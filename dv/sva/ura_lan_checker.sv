@@ -40,7 +40,12 @@ module ura_lan_checker
     input logic rx_ctl_link_lost,
     input logic rx_ctl_aligned,
     input ura_lan_mask_t rx_ctl_good_lanes,
-    input ura_lan_mask_t rx_ctl_locked_lanes
+    input ura_lan_mask_t rx_ctl_locked_lanes,
+    input logic rx_remapping,
+    input ura_lan_mask_t rx_map_in_use,
+    input ura_lan_mask_t rx_map_in_use_next,
+    input ura_lan_mask_t rx_use_lanes,
+    input ura_lan_mask_t rx_use_next
 );
 
   ura_link_state_e state_prev_q;
@@ -195,6 +200,13 @@ module ura_lan_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       deskew_held |-> (rx_ctl_good_lanes & ~$past(rx_ctl_locked_lanes)) == '0);
 
+  // Once the DESKEW rebuild is over, and in CONFIG, the use mask holds the
+  // good set and the lane map the use mask and width
+  a_map_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (deskew_held && !rx_remapping) || (ctl_state == URA_LINK_CONFIG) |->
+      (rx_map_in_use == rx_map_in_use_next) && (rx_use_lanes[15:0] == rx_use_next[15:0]));
+
   c_deskew_lane_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
       deskew_held && !rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
@@ -286,7 +298,12 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .rx_ctl_link_lost(rx_ctl_link_lost),
     .rx_ctl_aligned(rx_ctl_aligned),
     .rx_ctl_good_lanes(rx_ctl_good_lanes),
-    .rx_ctl_locked_lanes(rx_ctl_locked_lanes)
+    .rx_ctl_locked_lanes(rx_ctl_locked_lanes),
+    .rx_remapping(u_rx.remapping),
+    .rx_map_in_use(u_rx.u_map.in_use_q),
+    .rx_map_in_use_next(u_rx.u_map.in_use_next),
+    .rx_use_lanes(u_rx.use_lanes_q),
+    .rx_use_next(u_rx.use_next)
 );
 
 // Lock watch of one receive lane. We follow the beat count from the word that
