@@ -698,8 +698,9 @@ RECOVERY and degrades or goes DOWN by the rules above. Only every good lane
 failing within one marker period looks like a peer that went DOWN.
 
 ``ura_link_up`` with the latched FEC mode is ignored in TRAIN, DESKEW, CONFIG
-and RECOVERY. The receiver reads ``WIDTH_CAP`` and ``SPARE_MASK`` until it
-leaves TRAIN or RECOVERY, so values written before then still apply.
+and RECOVERY. The receiver reads ``WIDTH_CAP`` and ``SPARE_MASK`` while it
+locks in TRAIN or RECOVERY and whenever it rebuilds its lane map in DESKEW, so
+a value written before then applies to the next lane map.
 ``CREDIT_INTERVAL`` acts at once. ``MARKER_INTERVAL`` acts at once on the
 framing of both directions of a side, so a change while the link is up breaks
 the link. Firmware writes it only while the link is DOWN.
