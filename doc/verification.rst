@@ -1825,7 +1825,9 @@ writes annotated sources to ``build/coverage/annotate`` and the report to
 ``build/coverage/missed.txt``. Only files under ``rtl/`` count. A point in a
 module that is instantiated more than once, or that runs in a unit testbench
 and at the top level, counts as hit when any instance hits it. Files directly
-in ``rtl/`` are reported as ``top``.
+in ``rtl/`` are reported as ``top``. In the same way a cover point counts over
+every parameter set of its module, which Verilator names apart (the receive
+lane checker of each of the 18 lanes, for example).
 
 The target is 90% of the line points and 90% of the branch points, per unit
 folder and in total. ``make coverage`` fails when a figure is under target,

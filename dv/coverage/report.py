@@ -103,7 +103,9 @@ def main():
         if kind in ("line", "branch") and keys["f"].startswith("rtl/"):
             code[(keys["f"], int(keys.get("l", 0)), keys.get("n", ""), kind, keys.get("o", ""))] += count
         elif kind == "user":
-            module = keys.get("page", "").split("/")[-1]
+            # Verilator names each parameter set of a module apart (name__Lxx),
+            # and its covers count as one
+            module = keys.get("page", "").split("/")[-1].split("__")[0]
             covers[f"{module}.{keys.get('o', '')}"] += count
         elif kind == "covergroup":
             covers[keys.get("h", "")] += count

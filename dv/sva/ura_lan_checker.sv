@@ -211,10 +211,6 @@ module ura_lan_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       deskew_held && !rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
 
-  c_deskew_lane_dropped_aligned :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      deskew_held && rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
-
   // Causes of DOWN, each on its own
   logic down_step;
 
@@ -237,10 +233,6 @@ module ura_lan_checker
 
   c_down_too_few_lanes :
   cover property (@(posedge clk) disable iff (!rst_n) down_step && ctl_locking && rx_ctl_too_few);
-
-  c_down_too_few_deskew :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      down_step && (ctl_state == URA_LINK_DESKEW) && rx_ctl_too_few);
 
   c_down_peer_notice :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -86,8 +86,11 @@ issues).
   exchange, markers at fixed beat positions, lane reversal, spare repair,
   degrade to 8 and 4 lanes under traffic, recovery, and a link-down notice
   that no payload can imitate. A set of locked lanes is acted on only after
-  it has held for a marker interval plus 64 beats, so payload forging
-  training words cannot end a recovery.
+  it has held for a marker interval plus 64 beats, counted in the peer's
+  beats and in our own, so payload forging training words cannot end a
+  recovery at any lane rate. A locked lane that stops delivering training or
+  deskew words leaves the set in TRAIN, RECOVERY and DESKEW, so a lane that
+  dies while the link trains is repaired or degraded as in ACTIVE.
 - Idle NULL flits that give way to the next flit, so a lone record meets its
   latency bound at every lane rate.
 - SRAM macro inputs launched from a falling-edge copy in the RAM wrappers, for
@@ -217,7 +220,13 @@ Known weaknesses:
   `MARKER_INTERVAL` + 64 beats, so that payload forging training words cannot
   end a recovery or take the link DOWN. Every bring-up and recovery takes
   about one marker period longer for it, and a receiver left with fewer than
-  4 lanes goes DOWN that much later.
+  4 lanes goes DOWN that much later. The wait also counts our own transmit
+  beats, for directions at different lane rates, which no test runs.
+- A peer taken DOWN and straight back up while we are in DESKEW or CONFIG is
+  not noticed, and both sides go DOWN at the training timeout. A lane stuck at
+  a valid CONFIG word is not unlocked in DESKEW. No test aims a lane change at
+  the last cycles of TRAIN or at a lane map rebuild in DESKEW, which only the
+  bound checkers cover.
 - A lone stream record reaches `m_axis_tvalid` 8 cycles after the PHY, at the
   bound, because of the stream output's register slice. A stream chunk that
   shares a flit behind another slot, which the latency target does not
