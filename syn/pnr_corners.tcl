@@ -1,15 +1,22 @@
 # Per-corner slack and routing completeness after the final extraction, for
 # syn/pnr_report.py
 
+source [file join [file dirname [info script]] worst_paths.tcl]
+
 set out [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
+# Data paths and rst_n checks apart, each with its endpoint
 foreach name $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $delay -corner $name -group_path_count 1] 0]
-    if {$path == ""} {
-      error "no $check path at corner $name"
+  foreach {delay data_check reset_check} {max setup recovery min hold removal} {
+    set worst [worst_paths $delay $name]
+    foreach {kind check} [list data $data_check reset $reset_check] {
+      if {![dict exists $worst $kind]} {
+        error "no $check path at corner $name"
+      }
+      set path_end [dict get $worst $kind]
+      puts $out [format "%s %s worst_slack_ns %.3f at %s" $name $check \
+        [get_property $path_end slack] [get_full_name [get_property $path_end endpoint]]]
     }
-    puts $out [format "%s %s worst_slack_ns %.3f" $name $check [get_property $path slack]]
   }
 }
 

@@ -22,6 +22,7 @@ foreach lib $::env(ADDITIONAL_FAST_LIBS) {
 read_db $results/1_synth.odb
 read_sdc $::env(SDC_FILE)
 source $platform/setRC.tcl
+source [file join [file dirname [info script]] worst_paths.tcl]
 
 proc unit_of {name} {
   global top units
@@ -144,13 +145,9 @@ proc report_setup {tag out} {
 }
 
 proc report_hold {tag out} {
-  # One worst path per path group: the clock group holds the data and macro
-  # pins, the asynchronous group the rst_n removal checks
-  foreach path_end [find_timing_paths -path_delay min -corner fast -group_path_count 1 \
-                      -endpoint_path_count 1 -sort_by_slack] {
+  dict for {kind path_end} [worst_paths min fast] {
     set pin [get_full_name [get_property $path_end endpoint]]
-    set kind data
-    if {[regexp {/RESET_B$} $pin]} {
+    if {$kind == "reset"} {
       set kind "rst_n removal"
     }
     puts $out "== $tag: worst hold slack at the fast corner, $kind: [format_ns [get_property $path_end slack]] ns at $pin"
