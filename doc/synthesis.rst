@@ -443,10 +443,21 @@ first, with the ports sub-modules last because they have no cell count. The
 third stops after placement, which takes about 6 minutes on ``ura_rty`` and is
 what we use to check pins and cell density before a full run. ``make -C syn pnr-resume TOP=ura_rty`` continues a run from its last
 finished step. Each run ends with ``syn/pnr_report.py``, which reads the
-flow's reports and prints the cells, macros, area, utilization, worst setup and
-hold slack at each corner, router DRC count and unrouted nets of the module. It
-fails when a report or a figure is missing or cannot be read, or when a module
-misses its targets (any negative slack, DRC or unrouted net).
+flow's reports and prints the cells, macros, area, utilization, router DRC and
+antenna counts and unrouted nets of the module, and at each corner the worst
+setup and hold slack of the data paths and the worst recovery and removal
+slack of the ``rst_n`` checks, each with its endpoint. It fails when a report
+or a figure is missing or cannot be read, or when a module misses its targets
+(a negative slack of any of the four checks, a DRC or antenna violation or an
+unrouted net).
+
+The slack comes from ``syn/pnr_corners.tcl`` after the final extraction. It
+asks OpenSTA for the worst path of every path group at each corner, sorted by
+slack, and splits them by endpoint as ``syn/sta.tcl`` does, from the same
+``syn/worst_paths.tcl``: a ``RESET_B`` pin is a recovery (setup) or removal
+(hold) check, anything else is a data path. Note that without
+``-sort_by_slack`` the paths come in path group order with the asynchronous
+group first, so the first path is a ``RESET_B`` check whatever the data slack.
 
 Every port of a unit gets the 30% input or output delay of the SDC, which is
 stricter than the unit sees inside ``ura_top`` wherever a port is driven by a
@@ -502,8 +513,8 @@ is one configuration for every run.
      - metal density fill changes no timing and is left out
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/pnr_corners.tcl``
-     - worst setup and hold slack at each corner after extraction, and the
-       count of unrouted nets
+     - worst setup, hold, recovery and removal slack at each corner after
+       extraction, and the count of unrouted nets
 
 Every SRAM has all its signal pins on its lower edge, and nothing routes across
 a macro below Metal5. ``syn/macro_place.tcl`` therefore stacks the macros in
@@ -790,16 +801,22 @@ figures. The RAM wrappers now launch every macro input from a falling-edge
 copy, which gives each pin half a cycle of hold and of setup (design review
 row 44). No layout of ``ura_rty`` or ``ura_vc`` has run with it yet.
 
-The lanes sub-modules were laid out from the RTL of ``e2a42ee``. Since then
-``ura_lan_rx_lane`` has gained only an elaboration check, and
-``ura_lan_health`` and ``ura_lan_tx`` are unchanged. Each report line comes
-from ``syn/pnr_report.py``. The first ``ura_lan_rx_lane`` run stopped in its
-final report step on ``syn/pnr_corners.tcl``, which asked for the corner
-objects of an older OpenSTA; with the corner names taken from ``CORNERS``
-that step was run again with ``make -C syn pnr-resume``. The detailed router
-of ``ura_lan_health`` left one antenna violation on one net, and the flow's
-antenna repair and reroute took four rounds to clear it, about an hour on the
-loaded machine.
+``ura_lan_tx`` was laid out from the RTL of ``e2a42ee``. ``ura_lan_health``
+was laid out by ``make pnr TOP=ura_lan_health`` on ``7858bb2``, where its RTL
+is still that of ``e2a42ee``, and ``ura_lan_rx_lane`` by ``make pnr
+TOP=ura_lan_rx_lane`` on ``2afed53``, which has the lock watch of the receive
+lane (its counts of bad words and quiet ticks). Both ran with 3 cores, in 24
+and 8 minutes. The detailed router of ``ura_lan_health`` left one antenna
+violation on one net, which the flow's antenna repair and reroute cleared in
+four rounds with 4 diodes.
+
+The earlier runs of these two modules, on ``e2a42ee``, were read by the corner
+report before it sorted by slack, so their setup and hold figures were the
+recovery and removal slack of the ``RESET_B`` pins. The ``ura_lan_health`` run
+above has the same 6,928 cells and repeats those four figures exactly as its
+recovery and removal slack, with less data slack beside them. Its data slack
+also agrees with the worst setup and hold slack in the flow's own
+``6_report.json``.
 
 .. list-table::
    :header-rows: 1
@@ -816,14 +833,12 @@ loaded machine.
        no overflow in the global route
    * - ``ura_lan_rx_lane``
      - ``make pnr TOP=ura_lan_rx_lane``
-     - met: 2,029 cells, 41% utilization, worst setup +9.187 ns (slow) and
-       +10.255 ns (fast), worst hold +0.633 ns (slow) and +0.249 ns (fast),
-       no DRC or antenna violation, no unrouted net
+     - met on ``2afed53``: 2,138 cells, 42% utilization, no DRC or antenna
+       violation, no unrouted net, slack below
    * - ``ura_lan_health``
      - ``make pnr TOP=ura_lan_health``
-     - met: 6,928 cells, 44% utilization, worst setup +7.508 ns (slow) and
-       +9.644 ns (fast), worst hold +0.703 ns (slow) and +0.259 ns (fast),
-       no DRC or antenna violation, no unrouted net
+     - met on ``7858bb2``: 6,928 cells, 44% utilization, no DRC or antenna
+       violation, no unrouted net, slack below
    * - ``ura_lan_tx``
      - ``make pnr TOP=ura_lan_tx``
      - not finished: after global routing 18,713 instances, worst setup
@@ -833,6 +848,54 @@ loaded machine.
        ``ura_ports`` sub-modules
      - ``make pnr TOP=<module>``
      - not run, because one layout runs at a time
+
+The slack after the final extraction, from ``syn/pnr_report.py``, is in ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 14 14 14 14 14
+
+   * - module
+     - corner
+     - setup
+     - hold
+     - recovery
+     - removal
+     - commit
+   * - ``ura_lan_rx_lane``
+     - slow
+     - +4.585
+     - +0.485
+     - +9.030
+     - +0.637
+     - ``2afed53``
+   * - ``ura_lan_rx_lane``
+     - fast
+     - +5.573
+     - +0.200
+     - +10.195
+     - +0.241
+     - ``2afed53``
+   * - ``ura_lan_health``
+     - slow
+     - +4.505
+     - +0.471
+     - +7.508
+     - +0.703
+     - ``7858bb2``
+   * - ``ura_lan_health``
+     - fast
+     - +8.321
+     - +0.196
+     - +9.644
+     - +0.259
+     - ``7858bb2``
+
+The worst setup path of ``ura_lan_rx_lane`` ends at its ``fifo_overflow``
+output, inside the 30% output delay of the SDC, and that of ``ura_lan_health``
+at ``fresh_seen_q[8]``. The worst hold endpoints are a data pin of the lane
+FIFO (``fifo_mem_q[3][14]``) and ``missing_run_q[2]``, at the fast corner
+about at the 0.2 ns margin of the hold repair.
 
 Gate-level checks
 -----------------
