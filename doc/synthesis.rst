@@ -1246,9 +1246,11 @@ from ``s_axis_tkeep`` into the stream input FIFOs (25 levels), then
 corner is now +0.065 ns (a lanes receive flop), so the SRAM pins no longer
 fail hold before layout, and the ``rst_n`` removal slack is +0.254 ns. The
 Yosys step took 129 minutes on the loaded machine.
-``ura_lan_rx_lane`` and ``ura_lan_health`` have been laid out and met every
-target, and ``ura_rty`` missed after two attempts, both before the
-falling-edge launch of the SRAM inputs. ``ura_lan_tx`` was stopped in detailed routing before it finished. ``ura_prs_fifo``,
+``ura_lan_rx_lane`` and ``ura_lan_health`` met every target with the data
+paths and the ``rst_n`` checks read apart (see `Layout results`_).
+``ura_rty`` missed after two attempts, before the falling-edge launch of the
+SRAM inputs. ``ura_lan_tx`` was stopped in detailed routing before it
+finished. ``ura_prs_fifo``,
 ``ura_itg``, ``ura_fmt``, ``ura_vc`` and the ``ura_ports`` sub-modules were not
 started, because one layout runs at a time. There was no typical corner, no
 IR drop analysis beyond the flow's own report, no metal fill, and no DRC or
