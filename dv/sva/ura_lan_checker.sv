@@ -40,7 +40,12 @@ module ura_lan_checker
     input logic rx_ctl_link_lost,
     input logic rx_ctl_aligned,
     input ura_lan_mask_t rx_ctl_good_lanes,
-    input ura_lan_mask_t rx_ctl_locked_lanes
+    input ura_lan_mask_t rx_ctl_locked_lanes,
+    input logic rx_remapping,
+    input ura_lan_mask_t rx_map_in_use,
+    input ura_lan_mask_t rx_map_in_use_next,
+    input ura_lan_mask_t rx_use_lanes,
+    input ura_lan_mask_t rx_use_next
 );
 
   ura_link_state_e state_prev_q;
@@ -181,8 +186,8 @@ module ura_lan_checker
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) rx_fifo_overflow == '0);
 
-  // Lane set in DESKEW: it never grows, and until we are aligned every lane
-  // of it was locked in the cycle before
+  // Lane set in DESKEW: it never grows, and every lane of it was locked in
+  // the cycle before
   logic deskew_held;
 
   assign deskew_held = (ctl_state == URA_LINK_DESKEW) && (state_prev_q == URA_LINK_DESKEW);
@@ -193,11 +198,22 @@ module ura_lan_checker
 
   a_deskew_set_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deskew_held && !rx_ctl_aligned |-> (rx_ctl_good_lanes & ~$past(rx_ctl_locked_lanes)) == '0);
+      deskew_held |-> (rx_ctl_good_lanes & ~$past(rx_ctl_locked_lanes)) == '0);
+
+  // Once the DESKEW rebuild is over, and in CONFIG, the use mask holds the
+  // good set and the lane map the use mask and width
+  a_map_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (deskew_held && !rx_remapping) || (ctl_state == URA_LINK_CONFIG) |->
+      (rx_map_in_use == rx_map_in_use_next) && (rx_use_lanes[15:0] == rx_use_next[15:0]));
 
   c_deskew_lane_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
-      deskew_held && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
+      deskew_held && !rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
+
+  c_deskew_lane_dropped_aligned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      deskew_held && rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
 
   // Causes of DOWN, each on its own
   logic down_step;
@@ -282,7 +298,12 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .rx_ctl_link_lost(rx_ctl_link_lost),
     .rx_ctl_aligned(rx_ctl_aligned),
     .rx_ctl_good_lanes(rx_ctl_good_lanes),
-    .rx_ctl_locked_lanes(rx_ctl_locked_lanes)
+    .rx_ctl_locked_lanes(rx_ctl_locked_lanes),
+    .rx_remapping(u_rx.remapping),
+    .rx_map_in_use(u_rx.u_map.in_use_q),
+    .rx_map_in_use_next(u_rx.u_map.in_use_next),
+    .rx_use_lanes(u_rx.use_lanes_q),
+    .rx_use_next(u_rx.use_next)
 );
 
 // Lock watch of one receive lane. We follow the beat count from the word that
@@ -320,9 +341,9 @@ module ura_lan_rx_lane_checker
   logic [7:0] quiet_q;
 
   assign word = lane_word_r1;
-  assign live = lane_valid_r1 && ((word.tag == URA_LAN_TAG_TRAIN) ||
-      (word.tag == URA_LAN_TAG_DESKEW)) && ura_lan_crc_ok(lane_word_r1) && (word.lane == lane_q) &&
-      (word.count == expect_q);
+  assign live = lane_valid_r1 && ura_lan_crc_ok(lane_word_r1) &&
+      ((lane_word_r1[31:27] == URA_LAN_TAG_CONFIG) || (((word.tag == URA_LAN_TAG_TRAIN) ||
+      (word.tag == URA_LAN_TAG_DESKEW)) && (word.lane == lane_q) && (word.count == expect_q)));
   assign notice_word = (word.tag == URA_LAN_TAG_NOTICE) && ura_lan_crc_ok(lane_word_r1) &&
       ((word.lane == ura_lan_index_t'(LANE)) ||
       (word.lane == ura_lan_index_t'(URA_NUM_PHY_LANES - 1 - LANE)));
