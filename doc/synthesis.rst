@@ -805,7 +805,7 @@ row 44). No layout of ``ura_rty`` or ``ura_vc`` has run with it yet.
 ``ura_lan_tx`` was laid out from the RTL of ``e2a42ee``. ``ura_lan_health``
 was laid out by ``make pnr TOP=ura_lan_health`` on ``7858bb2``, where its RTL
 is still that of ``e2a42ee``, and ``ura_lan_rx_lane`` by ``make pnr
-TOP=ura_lan_rx_lane`` on ``2afed53``, which has the lock watch of the receive
+TOP=ura_lan_rx_lane`` on ``fc66d45``, which has the lock watch of the receive
 lane (its counts of bad words and quiet ticks). Both ran with 3 cores, in 24
 and 8 minutes. The detailed router of ``ura_lan_health`` left one antenna
 violation on one net, which the flow's antenna repair and reroute cleared in
@@ -834,7 +834,7 @@ also agrees with the worst setup and hold slack in the flow's own
        no overflow in the global route
    * - ``ura_lan_rx_lane``
      - ``make pnr TOP=ura_lan_rx_lane``
-     - met on ``2afed53``: 2,138 cells, 42% utilization, no DRC or antenna
+     - met on ``fc66d45``: 2,211 cells, 42% utilization, no DRC or antenna
        violation, no unrouted net, slack below
    * - ``ura_lan_health``
      - ``make pnr TOP=ura_lan_health``
@@ -865,18 +865,18 @@ The slack after the final extraction, from ``syn/pnr_report.py``, is in ns.
      - commit
    * - ``ura_lan_rx_lane``
      - slow
-     - +4.585
-     - +0.485
-     - +9.030
-     - +0.637
-     - ``2afed53``
+     - +3.155
+     - +0.469
+     - +8.652
+     - +1.354
+     - ``fc66d45``
    * - ``ura_lan_rx_lane``
      - fast
-     - +5.573
-     - +0.200
-     - +10.195
-     - +0.241
-     - ``2afed53``
+     - +4.976
+     - +0.193
+     - +10.043
+     - +0.533
+     - ``fc66d45``
    * - ``ura_lan_health``
      - slow
      - +4.505
@@ -892,10 +892,10 @@ The slack after the final extraction, from ``syn/pnr_report.py``, is in ns.
      - +0.259
      - ``7858bb2``
 
-The worst setup path of ``ura_lan_rx_lane`` ends at its ``fifo_overflow``
+The worst setup path of ``ura_lan_rx_lane`` ends at its ``notice_seen``
 output, inside the 30% output delay of the SDC, and that of ``ura_lan_health``
 at ``fresh_seen_q[8]``. The worst hold endpoints are a data pin of the lane
-FIFO (``fifo_mem_q[3][14]``) and ``missing_run_q[2]``, at the fast corner
+FIFO (``fifo_mem_q[6][25]``) and ``missing_run_q[2]``, at the fast corner
 about at the 0.2 ns margin of the hold repair.
 
 Gate-level checks
