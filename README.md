@@ -165,13 +165,13 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 436 s wall and 1,087 s CPU in the CI run on `a754336`, beside the mutants | `make formal` |
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the CI run on `a754336`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
-| setup slack of the whole design, before placement | no negative slack | on `71a9525`, every RTL change of this tree: 739,465 cells, no failing path after buffering, worst +0.964 ns from `s_axis_tkeep` into the stream input FIFOs (25 levels), every unit at +0.96 ns or more; worst hold +0.065 ns at the fast corner, so the SRAM pins no longer fail hold (they were at -0.274 ns before the falling-edge launch). On `51d9349` (the final RTL but for the lanes lock hold, one AND term): 739,970 cells, no failing path after buffering, worst +0.684 ns from `s_axis_tkeep` into the stream input FIFOs (22 levels), every unit at +0.68 ns or more; hold -0.274 ns at the retry SRAM data pins, which layout buffers. On `e1a5eed` one path group had failed by 0.319 ns (the stream receive SRAM through the stream output), which the stream output's input slice fixed (design review row 42) | `make synth` |
+| setup slack of the whole design, before placement | no negative slack | on `fc66d45`, the RTL of this tree: 745,449 cells, no failing path after buffering, worst +0.936 ns from `s_axis_tkeep` into the stream input FIFOs (26 levels), every unit at +0.93 ns or more, worst data hold +0.065 ns at the fast corner and `rst_n` removal +0.254 ns. On `71a9525`, before the lanes lock watch: 739,465 cells, worst +0.964 ns, and the SRAM pins no longer fail hold (they were at -0.274 ns before the falling-edge launch) | `make synth` |
 | layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL, before the falling-edge launch of the SRAM inputs. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when it was stopped; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
-| layout, `ura_lan_rx_lane` (one of the 18 receive lanes of `ura_lan`) | every net routed, no DRC, no negative slack at both corners | met on `e2a42ee`: 2,029 cells, setup +9.187 ns slow and +10.255 ns fast, hold +0.633 ns slow and +0.249 ns fast, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_rx_lane` |
+| layout, `ura_lan_rx_lane` (one of the 18 receive lanes of `ura_lan`) | every net routed, no DRC, no negative slack at both corners | met on `fc66d45` (the final lanes RTL): 2,211 cells, data setup +3.155 ns slow and +4.976 ns fast, data hold +0.469 ns slow and +0.193 ns fast, `rst_n` recovery +8.652 and +10.043 ns and removal +1.354 and +0.533 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_rx_lane` |
 | layout, `ura_lan_tx` | every net routed, no DRC, no negative slack at both corners | not finished: on `e2a42ee`, after global routing 18,713 instances, setup +2.647 ns and hold +0.206 ns with no overflow; stopped in detailed routing at 10,667 violations after the third iteration, when work stopped | `make pnr TOP=ura_lan_tx` |
-| layout, `ura_lan_health` | every net routed, no DRC, no negative slack at both corners | met on `e2a42ee`: 6,928 cells, setup +7.508 ns slow and +9.644 ns fast, hold +0.703 ns slow and +0.259 ns fast, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_health` |
-| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `71a9525` (every RTL change of this tree), and the check fails as it must without reset (6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
-| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` passes on the `ura_top` netlist of `71a9525` (every RTL change of this tree), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (23 min 52 s, 3.4 GB). Earlier, each unit netlist alone passed in place of its RTL | `make gls GLS_NETLIST=<ura_top netlist>` |
+| layout, `ura_lan_health` | every net routed, no DRC, no negative slack at both corners | met on `7858bb2` (RTL unchanged since `e2a42ee`): 6,928 cells, data setup +4.505 ns slow and +8.321 ns fast, data hold +0.471 ns slow and +0.196 ns fast, `rst_n` recovery +7.508 and +9.644 ns and removal +0.703 and +0.259 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_health` |
+| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `71a9525` (before the lanes lock watch; not run on the netlist of `fc66d45`), and the check fails as it must without reset (6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
+| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` passes on the `ura_top` netlist of `71a9525` (before the lanes lock watch; not run on the netlist of `fc66d45`), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (23 min 52 s, 3.4 GB). Earlier, each unit netlist alone passed in place of its RTL | `make gls GLS_NETLIST=<ura_top netlist>` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
 | CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `a754336`, passed, 50 min 46 s wall on an 8-core machine at a load of about 14 (a layout, a whole-design synthesis and other builds ran beside it): lint 38 s wall and 71 s CPU, elab 39 and 43, test 991 and 4,374, coverage 1,148 and 4,692, formal and mutants side by side 817 and 4,020. The 30-minute aim was not met on this loaded machine, and the two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) is 110 minutes, with CPU times that the load inflates. The last CI run on an unloaded machine, before the builds were overlapped, took 2,843 s | `.ci/run` |
 
@@ -182,19 +182,20 @@ Features and checks not finished:
 - Layout. `make pnr` lays out one module at a time with the SRAM power grid,
   from the module list in `syn/Makefile`: `ura_rty`, `ura_itg`, `ura_fmt`
   and `ura_vc` whole, and the largest sub-modules of `ura_prs`, `ura_lan`
-  and `ura_ports`. `ura_lan_rx_lane` and `ura_lan_health` met every target.
-  `ura_rty` missed after two attempts, before the falling-edge launch of the
-  SRAM inputs (see the table). `ura_lan_tx` was still in detailed routing
-  (10,667 violations after the third iteration) when work stopped, so it has
-  no result yet. `ura_prs_fifo`, `ura_itg`, `ura_fmt`, `ura_vc` and the
+  and `ura_ports`. `ura_lan_rx_lane` and `ura_lan_health` met every target,
+  with the data paths and the `rst_n` recovery and removal checks reported
+  apart. `ura_rty` missed after two attempts, before the falling-edge launch
+  of the SRAM inputs (see the table). `ura_lan_tx` was still in detailed
+  routing (10,667 violations after the third iteration) when work stopped, so
+  it has no result yet. `ura_prs_fifo`, `ura_itg`, `ura_fmt`, `ura_vc` and the
   `ura_ports` sub-modules have not been started.
-- Every figure of the table that names a commit before `71a9525` predates
-  these RTL changes: the falling-edge copies of the SRAM macro inputs, the
-  register layouts in the ports package, the stream output without its record
-  skid register, the lanes receiver without its settle counter, and the bound
-  checkers of the register slice and the transaction tracker. The
-  falling-edge copies exist only in the SRAM-macro build, which `make lint`,
-  the retry and scheduler unit testbenches and the dense top-level builds use.
+- Every figure of the table that names a commit before `068d51e` predates
+  the lanes lock watch (a lane that stops delivering words leaves the set
+  while the link trains, the lock wait in beats, CONFIG read from any good
+  lane), and one before `71a9525` predates the falling-edge copies of the
+  SRAM macro inputs too. The falling-edge copies exist only in the SRAM-macro
+  build, which `make lint`, the retry and scheduler unit testbenches and the
+  dense top-level builds use.
 - CI. The 30-minute aim on 8 cores has not been shown: the last `.ci/run`
   passed in 51 minutes on a machine loaded with a layout and a synthesis (see
   the table).
