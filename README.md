@@ -159,9 +159,9 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 100.00% of 1,109 (seed 1) and of 1,105 (seed 2) in the default build; in the dense build, before the lanes lock hold and the stream slice, 100.00% of 1,108 and 99.82% of 1,105; none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
 | stream goodput, 1 KB and 4 KB packets, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways, 16 / 8 / 4 lanes | at least 95% of payload capacity | 95.8% to 97.7% / 95.8% to 97.8% / 95.6% to 97.7% over every configuration, default and dense builds | `make test TEST=stream_goodput_16 SEED=1` (`_8`, `_4`) |
 | stream goodput, 64 and 256-byte packets (reported only) | none | from 81.8% (64 bytes) to about 94% (256 bytes) | `make test TEST=stream_goodput_16 SEED=1` |
-| regression, the gate | every test passes or is a listed known issue | 110 runs: 109 passed and `latency_all_kinds` on the sequenced build failed as its listed known issue; every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense (SRAM macro models) and sequenced builds; 551 s wall and 3,060 s CPU with the builds, in a `.ci/run` from a fresh clone on `068d51e` | `make test` |
+| regression, the gate | every test passes or is a listed known issue | 110 runs: 109 passed and `latency_all_kinds` on the sequenced build failed as its listed known issue; every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense (SRAM macro models) and sequenced builds; 409 s wall and 2,529 s CPU with the builds, in a `.ci/run` from a fresh clone with an empty HOME on `fbba69b` | `make test` |
 | regression, every seed on the three full builds | every test passes or is a listed known issue | not run whole on the RTL of this tree. On `71a9525`, before the lanes lock watch and the 4 newest tests: 238 runs, 237 passed and `ber_marker_window` seed 1 hit the old 600 s wall-clock limit on a loaded machine and passed when run again alone. The 14 tests added next passed on seeds 1 and 2 in the default build on their own. The 4 newest tests (`lane_dies_lock_wait`, `lane_dies_deskew`, `late_lane_reduced_rate`, `payload_training_reduced_rate`) passed on seeds 1 and 2 in the default and dense builds on `068d51e`, and the lanes tests of the list passed at their listed seeds in the default build | `make regress` |
-| line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.37% of lines and 99.59% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches), the lanes 100% of both; all 28 cover points and their bins hit. Measured on `068d51e` (89 runs) | `make coverage` |
+| line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.37% of lines and 99.59% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches), the lanes 100% of both; all 28 cover points and their bins hit. Measured in the `.ci/run` on `fbba69b` (89 runs) | `make coverage` |
 | formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 436 s wall and 1,087 s CPU in the CI run on `a754336`, beside the mutants | `make formal` |
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the CI run on `a754336`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
