@@ -516,8 +516,9 @@ the link trains.
        usable lanes. A lane with one bad word in 4 stays locked, as before.
      - lanes unit testbench (``make unit UNIT=lan``, a lane stuck at zero
        and a silent lane in the lock wait of TRAIN and of RECOVERY and in
-       DESKEW, and a noisy lane kept over a recovery); ``ura_lan_checker``
-       lock watch and DESKEW set assertions
+       DESKEW, and a noisy lane kept over a recovery); ``lane_dies_lock_wait``
+       and ``lane_dies_deskew``; ``ura_lan_checker`` lock watch and DESKEW
+       set assertions
    * - 46
      - At ``MARKER_INTERVAL`` 64, a beat every 4 cycles and receive lane l
        skewed by l mod 4 cycles, a lane whose first 40 training words were
@@ -534,7 +535,8 @@ the link trains.
        and run, marker positions, health windows, transmit drain) already
        count beats or words of one lane.
      - lanes unit testbench (late lane and locked-bit payload at 0.512
-       Gb/s with four skew phases); ``notice_lookalike_payload``,
+       Gb/s with four skew phases); ``late_lane_reduced_rate``,
+       ``payload_training_reduced_rate``, ``notice_lookalike_payload``,
        ``forged_lock_recovery``
    * - 47
      - A lane that died after our lanes were aligned, in DESKEW or CONFIG,
