@@ -586,13 +586,15 @@ module ura_lan_rx
   // the lowest read lane with a good one, and a lane that dies after
   // alignment cannot hold up CONFIG.
   for (genvar lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin : g_beat_check
-    /* verilator lint_off UNUSEDSIGNAL */  // only tag and flag are read
+    /* verilator lint_off UNUSEDSIGNAL */  // only tags and flag are read
     ura_lan_ctl_word_t word;
+    ura_lan_cfg_word_t config_word;
     /* verilator lint_on UNUSEDSIGNAL */
     logic word_ok;
     assign word = beat_q[lane];
+    assign config_word = beat_q[lane];
     assign word_ok = beat_lanes_q[lane] && ura_lan_crc_ok(beat_q[lane]);
-    assign beat_config[lane] = word_ok && (beat_q[lane][31:27] == URA_LAN_TAG_CONFIG);
+    assign beat_config[lane] = word_ok && (config_word.tag == URA_LAN_TAG_CONFIG);
     assign beat_aligned[lane] = beat_config[lane] ||
         (word_ok && (word.tag == URA_LAN_TAG_DESKEW) && word.flag);
   end

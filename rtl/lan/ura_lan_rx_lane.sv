@@ -48,6 +48,7 @@ module ura_lan_rx_lane
   logic lane_deskew_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the CRC is checked on the whole word
   ura_lan_ctl_word_t train_word;
+  ura_lan_cfg_word_t config_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic word_crc_ok;
   logic train_good;
@@ -154,7 +155,8 @@ module ura_lan_rx_lane
   // DOWN.
   assign live_tag = (train_word.tag == URA_LAN_TAG_TRAIN) || (train_word.tag == URA_LAN_TAG_DESKEW);
   assign next_count = last_count_q + 1'b1;
-  assign config_live = (lane_word_q[31:27] == URA_LAN_TAG_CONFIG) && word_crc_ok;
+  assign config_word = lane_word_q;
+  assign config_live = (config_word.tag == URA_LAN_TAG_CONFIG) && word_crc_ok;
   assign word_live = lane_valid_q && (config_live || (live_tag && word_crc_ok &&
       (train_word.lane == last_lane_q) && (train_word.count == next_count)));
   assign word_bad = lane_valid_q && !word_live && !(notice_good && notice_follows);
