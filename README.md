@@ -162,8 +162,8 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | regression, the gate | every test passes or is a listed known issue | 110 runs: 109 passed and `latency_all_kinds` on the sequenced build failed as its listed known issue; every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense (SRAM macro models) and sequenced builds; 409 s wall and 2,529 s CPU with the builds, in a `.ci/run` from a fresh clone with an empty HOME on `fbba69b` | `make test` |
 | regression, every seed on the three full builds | every test passes or is a listed known issue | not run whole on the RTL of this tree. On `71a9525`, before the lanes lock watch and the 4 newest tests: 238 runs, 237 passed and `ber_marker_window` seed 1 hit the old 600 s wall-clock limit on a loaded machine and passed when run again alone. The 14 tests added next passed on seeds 1 and 2 in the default build on their own. The 4 newest tests (`lane_dies_lock_wait`, `lane_dies_deskew`, `late_lane_reduced_rate`, `payload_training_reduced_rate`) passed on seeds 1 and 2 in the default and dense builds on `068d51e`, and the lanes tests of the list passed at their listed seeds in the default build | `make regress` |
 | line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.37% of lines and 99.59% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches), the lanes 100% of both; all 28 cover points and their bins hit. Measured in the `.ci/run` on `fbba69b` (89 runs) | `make coverage` |
-| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 436 s wall and 1,087 s CPU in the CI run on `a754336`, beside the mutants | `make formal` |
-| mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the CI run on `a754336`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
+| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 196 s wall and 499 s CPU in the `.ci/run` on `fbba69b`, beside the mutants | `make formal` |
+| mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the `.ci/run` on `fbba69b`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
 | setup slack of the whole design, before placement | no negative slack | on `fc66d45`, the RTL of this tree: 745,449 cells, no failing path after buffering, worst +0.936 ns from `s_axis_tkeep` into the stream input FIFOs (26 levels), every unit at +0.93 ns or more, worst data hold +0.065 ns at the fast corner and `rst_n` removal +0.254 ns. On `71a9525`, before the lanes lock watch: 739,465 cells, worst +0.964 ns, and the SRAM pins no longer fail hold (they were at -0.274 ns before the falling-edge launch) | `make synth` |
 | layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL, before the falling-edge launch of the SRAM inputs. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when it was stopped; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
@@ -173,7 +173,7 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `71a9525` (before the lanes lock watch; not run on the netlist of `fc66d45`), and the check fails as it must without reset (6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
 | gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` passes on the `ura_top` netlist of `71a9525` (before the lanes lock watch; not run on the netlist of `fc66d45`), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (23 min 52 s, 3.4 GB). Earlier, each unit netlist alone passed in place of its RTL | `make gls GLS_NETLIST=<ura_top netlist>` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
-| CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `a754336`, passed, 50 min 46 s wall on an 8-core machine at a load of about 14 (a layout, a whole-design synthesis and other builds ran beside it): lint 38 s wall and 71 s CPU, elab 39 and 43, test 991 and 4,374, coverage 1,148 and 4,692, formal and mutants side by side 817 and 4,020. The 30-minute aim was not met on this loaded machine, and the two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) is 110 minutes, with CPU times that the load inflates. The last CI run on an unloaded machine, before the builds were overlapped, took 2,843 s | `.ci/run` |
+| CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `fbba69b`, passed in 20 min 21 s wall on an 8-core machine with a whole-design synthesis running beside it for part of the time: lint 17 s wall and 40 s CPU, elab 20 and 24, test 409 and 2,529, coverage 456 and 2,504, formal and mutants side by side 319 and 2,023. The two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) is 59 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -196,9 +196,6 @@ Features and checks not finished:
   SRAM macro inputs too. The falling-edge copies exist only in the SRAM-macro
   build, which `make lint`, the retry and scheduler unit testbenches and the
   dense top-level builds use.
-- CI. The 30-minute aim on 8 cores has not been shown: the last `.ci/run`
-  passed in 51 minutes on a machine loaded with a layout and a synthesis (see
-  the table).
 
 Targets missed:
 
