@@ -224,8 +224,8 @@ Known weaknesses:
   not noticed, and both sides go DOWN at the training timeout. A lane stuck at
   a valid CONFIG word is not unlocked in DESKEW. No test aims a lane change at
   the last cycles of TRAIN, drops a lane after alignment in DESKEW, or takes a
-  side DOWN for too few lanes in DESKEW, so these are covered by the bound
-  checkers' assertions alone and have no cover point in the test plan.
+  side DOWN for too few lanes in DESKEW. Only the bound checkers' assertions
+  watch these cases, and the test plan has no cover point for them.
 - A lone stream record reaches `m_axis_tvalid` 8 cycles after the PHY, at the
   bound, because of the stream output's register slice. A stream chunk that
   shares a flit behind another slot, which the latency target does not
