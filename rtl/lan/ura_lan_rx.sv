@@ -65,6 +65,7 @@ module ura_lan_rx
   ura_lan_mask_t head_valid;
   ura_lan_word_t [URA_NUM_PHY_LANES-1:0] head_word;
   ura_lan_mask_t head_deskew;
+  ura_lan_mask_t head_config;
   logic [URA_NUM_PHY_LANES-1:0][URA_LAN_FIFO_COUNT_BITS-1:0] fifo_count;
   ura_lan_mask_t fifo_pop;
   ura_lan_mask_t fifo_write_enable;
@@ -153,6 +154,7 @@ module ura_lan_rx
   logic [URA_FLIT_WORDS-1:0][URA_PHY_LANE_IDX_BITS-1:0] word_lane_q;
   ura_lan_word_t [URA_NUM_PHY_LANES-1:0] beat_q;
   ura_lan_mask_t beat_lanes_q;
+  ura_lan_mask_t beat_config_q;
   ura_lan_word_t [URA_NUM_LANES-1:0] flit_words_q;
   logic beat_valid_q;
   logic beat_marker_q;
@@ -219,6 +221,7 @@ module ura_lan_rx
         .head_valid(head_valid[lane]),
         .head_word(head_word[lane]),
         .head_deskew(head_deskew[lane]),
+        .head_config(head_config[lane]),
         .fifo_count(fifo_count[lane]),
         .fifo_overflow(rx_fifo_overflow[lane])
     );
@@ -557,6 +560,7 @@ module ura_lan_rx
   always_ff @(posedge clk) begin
     if (read_fire) begin
       beat_q <= head_word;
+      beat_config_q <= head_config;
     end
     for (int word = 0; word < URA_NUM_LANES; word++) begin
       if (read_fire && word_write[word]) begin
@@ -583,18 +587,17 @@ module ura_lan_rx
 
   // Peer progress and CONFIG record parts. Every lane carries the same word,
   // so we take the aligned bit from any read lane and each CONFIG part from
-  // the lowest read lane with a good one, and a lane that dies after
-  // alignment cannot hold up CONFIG.
+  // the lowest read lane whose CONFIG word follows the one before it on that
+  // lane, and a lane that dies or sticks after alignment cannot hold up
+  // CONFIG.
   for (genvar lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin : g_beat_check
-    /* verilator lint_off UNUSEDSIGNAL */  // only tags and flag are read
+    /* verilator lint_off UNUSEDSIGNAL */  // only tag and flag are read
     ura_lan_ctl_word_t word;
-    ura_lan_cfg_word_t config_word;
     /* verilator lint_on UNUSEDSIGNAL */
     logic word_ok;
     assign word = beat_q[lane];
-    assign config_word = beat_q[lane];
     assign word_ok = beat_lanes_q[lane] && ura_lan_crc_ok(beat_q[lane]);
-    assign beat_config[lane] = word_ok && (config_word.tag == URA_LAN_TAG_CONFIG);
+    assign beat_config[lane] = beat_lanes_q[lane] && beat_config_q[lane];
     assign beat_aligned[lane] = beat_config[lane] ||
         (word_ok && (word.tag == URA_LAN_TAG_DESKEW) && word.flag);
   end

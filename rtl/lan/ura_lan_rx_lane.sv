@@ -29,6 +29,7 @@ module ura_lan_rx_lane
     output logic head_valid,
     output ura_lan_word_t head_word,
     output logic head_deskew,
+    output logic head_config,
     output logic [URA_LAN_FIFO_COUNT_BITS-1:0] fifo_count,
     output logic fifo_overflow
 );
@@ -46,15 +47,20 @@ module ura_lan_rx_lane
   ura_lan_word_t lane_word_q;
   logic lane_valid_q;
   logic lane_deskew_q;
+  logic lane_config_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the CRC is checked on the whole word
   ura_lan_ctl_word_t train_word;
-  ura_lan_cfg_word_t config_word;
+  ura_lan_cfg_word_t in_config_word;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic in_crc_ok;
+  logic in_config;
+  logic in_follows;
+  logic part_run_q;
+  logic [URA_LAN_PART_BITS-1:0] part_next_q;
   logic word_crc_ok;
   logic train_good;
   logic train_follows;
   logic live_tag;
-  logic config_live;
   ura_lan_count_t next_count;
   logic word_live;
   logic word_bad;
@@ -73,6 +79,7 @@ module ura_lan_rx_lane
 
   ura_lan_word_t fifo_mem_q[URA_LAN_FIFO_DEPTH];
   logic fifo_deskew_q[URA_LAN_FIFO_DEPTH];
+  logic fifo_config_q[URA_LAN_FIFO_DEPTH];
   logic [PtrBits-1:0] wr_ptr_q;
   logic [PtrBits-1:0] rd_ptr_q;
   logic [URA_LAN_FIFO_COUNT_BITS-1:0] count_q;
@@ -92,12 +99,44 @@ module ura_lan_rx_lane
     end
   end
 
-  // Deskew words are recognized ahead of the FIFO to keep the CRC off the
-  // alignment path.
+  // Deskew and CONFIG words are recognized ahead of the FIFO to keep the CRC
+  // off the alignment and CONFIG paths.
+  assign in_config_word = phy_rx_data;
+  assign in_crc_ok = ura_lan_crc_ok(phy_rx_data);
+  assign in_config = in_crc_ok && (in_config_word.tag == URA_LAN_TAG_CONFIG);
+
   always_ff @(posedge clk) begin
     if (phy_rx_valid) begin
       lane_word_q   <= phy_rx_data;
-      lane_deskew_q <= (phy_rx_data[31:24] == URA_LAN_TAG_DESKEW) && ura_lan_crc_ok(phy_rx_data);
+      lane_deskew_q <= (phy_rx_data[31:24] == URA_LAN_TAG_DESKEW) && in_crc_ok;
+      lane_config_q <= in_follows;
+    end
+  end
+
+  // CONFIG part sequence. A CONFIG word follows when its part is the one after
+  // the last CONFIG part on this lane, counting on by one for every damaged
+  // word since, or is part 0 after a good word of another kind. Only a CONFIG
+  // word that follows is live or read for the record, so a lane stuck at one
+  // CONFIG word is neither, while a damaged word costs only itself.
+  assign in_follows = in_config &&
+      (in_config_word.part == (part_run_q ? part_next_q : URA_LAN_PART_BITS'(0)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_run_q  <= 1'b0;
+      part_next_q <= '0;
+    end else if (lock_clear) begin
+      part_run_q  <= 1'b0;
+      part_next_q <= '0;
+    end else if (phy_rx_valid) begin
+      if (in_config) begin
+        part_run_q  <= 1'b1;
+        part_next_q <= in_config_word.part + 1'b1;
+      end else if (in_crc_ok) begin
+        part_run_q <= 1'b0;
+      end else begin
+        part_next_q <= part_next_q + 1'b1;
+      end
     end
   end
 
@@ -146,7 +185,8 @@ module ura_lan_rx_lane
 
   // Lock watch. After lock every valid word must be a training or deskew word
   // with the lane number we locked on and the next beat count, or a CONFIG
-  // word from a peer that has moved on while we are still in DESKEW. The
+  // word that follows, from a peer that has moved on while we are still in
+  // DESKEW. The
   // predicted count advances on every valid word, so a damaged word costs one
   // word. A lane unlocks after URA_LAN_BAD_LIMIT words in a row that are not
   // live, or URA_LAN_QUIET_LIMIT set ticks with no word at all, and then needs
@@ -155,9 +195,7 @@ module ura_lan_rx_lane
   // DOWN.
   assign live_tag = (train_word.tag == URA_LAN_TAG_TRAIN) || (train_word.tag == URA_LAN_TAG_DESKEW);
   assign next_count = last_count_q + 1'b1;
-  assign config_word = lane_word_q;
-  assign config_live = (config_word.tag == URA_LAN_TAG_CONFIG) && word_crc_ok;
-  assign word_live = lane_valid_q && (config_live || (live_tag && word_crc_ok &&
+  assign word_live = lane_valid_q && (lane_config_q || (live_tag && word_crc_ok &&
       (train_word.lane == last_lane_q) && (train_word.count == next_count)));
   assign word_bad = lane_valid_q && !word_live && !(notice_good && notice_follows);
   assign watch_lost = watch_enable && ((bad_q == URA_LAN_BAD_BITS'(URA_LAN_BAD_LIMIT)) ||
@@ -225,6 +263,7 @@ module ura_lan_rx_lane
   assign head_valid = !fifo_empty || fifo_write;
   assign head_word = fifo_empty ? lane_word_q : fifo_mem_q[rd_ptr_q];
   assign head_deskew = fifo_empty ? lane_deskew_q : fifo_deskew_q[rd_ptr_q];
+  assign head_config = fifo_empty ? lane_config_q : fifo_config_q[rd_ptr_q];
   assign bypass_pop = fifo_pop && fifo_empty;
   assign stored_pop = fifo_pop && !fifo_empty;
   assign store = fifo_write && !bypass_pop && (!fifo_full || stored_pop);
@@ -259,6 +298,7 @@ module ura_lan_rx_lane
     if (store) begin
       fifo_mem_q[wr_ptr_q] <= lane_word_q;
       fifo_deskew_q[wr_ptr_q] <= lane_deskew_q;
+      fifo_config_q[wr_ptr_q] <= lane_config_q;
     end
   end
 
