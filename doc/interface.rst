@@ -415,8 +415,8 @@ rather than predict the chunks. The sender also keeps to these rules:
 
 With packets offered back to back faster than the link drains them, the
 chunks of a long packet are a first chunk, middle chunks, and a tail that is
-joined to the next head or sent as a last chunk, as ``doc/stream.rst``
-describes with an example.
+joined to the next head or sent as a last chunk, as the stream front-end
+notes describe with an example.
 
 Default slot layouts
 ~~~~~~~~~~~~~~~~~~~~
@@ -600,7 +600,7 @@ Lanes not in use, spares included, carry zero words between markers.
      - XOR of all bytes of all words sent on that lane since the previous marker
 
 The training, deskew and CONFIG words and their exchange are described in the
-lanes unit notes (``doc/lanes.rst``). In DOWN the transmit lanes send zero words,
+lanes unit notes. In DOWN the transmit lanes send zero words,
 except for the link-down notice below.
 
 Link states
@@ -1104,17 +1104,18 @@ same on seeds 1 and 2).
      - 1
      - 5
 
-At a beat every 2, 4 and 8 cycles a lone AR of the sequenced set takes 10, 14
-and 22 cycles to the PHY (bounds 8, 12 and 20), and 10, 14 and 30 when a
-marker beat is taken on the way (bounds 9, 15 and 27). A lone message stays
-within its bounds at these rates. From the PHY the sequenced set takes 7
-cycles, and 8 for a stream chunk and for the second slot of a flit, as the
-default set does.
+At a beat every 2, 4 and 8 cycles the rule gives a lone AR of the sequenced
+set at most 12, 16 and 24 cycles to the PHY (bounds 8, 12 and 20), or 13, 19
+and 31 when a marker beat is taken on the way (bounds 9, 15 and 27). The
+cycles it takes depend on the phase of the beat. A lone message stays within
+its bounds at these rates. From the PHY the sequenced set takes 7 cycles, and
+8 for a stream chunk and for the second slot of a flit, as the default set
+does.
 
 A stream packet whose first beat has no kept byte and no ``tlast`` takes the
-slow path of the stream input (see ``doc/stream.rst``). The bounds to the PHY
-then grow by 2 cycles, counted from the beat that lets the chunker cut the
-packet's first chunk.
+slow path of the stream input (see the stream front-end notes, Idle fast
+path). The bounds to the PHY then grow by 2 cycles, counted from the beat that
+lets the chunker cut the packet's first chunk.
 
 A response that the memory returns within a few cycles of its request is
 usually not on an idle link. Taking the request out of its receive queue moves

@@ -121,9 +121,9 @@ Stream and message ports
 ------------------------
 
 The stream input and output are ``ura_prt_strm_in`` and ``ura_prt_strm_out``,
-described in ``doc/stream.rst``. They sit between ``s_axis`` / ``m_axis`` and
-the stream records, take the FEC mode from ``lan_all_fec_mode`` for their
-chunk sizes, and report their drops to the register file.
+described in the stream front-end notes. They sit between ``s_axis`` /
+``m_axis`` and the stream records, take the FEC mode from ``lan_all_fec_mode``
+for their chunk sizes, and report their drops to the register file.
 
 The message input is a two-entry register slice from ``msg_in`` to
 ``prt_vc_msg_rec_t1``, and the output is another from ``vc_prt_msg_rec_r6`` to

@@ -155,7 +155,7 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | idle-link latency, every record kind, 2.048 Gb/s per lane, default and dense sets | at most 6 and 8 cycles | at most 6 to the PHY and 8 from it, the second slot of a flit included; stream 8 from the PHY behind its register slice, every other kind 7 | `make test TEST=latency_all_kinds SEED=1` |
 | PHY to `m_axis_tvalid` of a stream chunk behind another slot in its flit, a beat every 2 or 4 cycles (reported only) | none | 9 cycles for every one of 8 chunks, seeds 1 and 2 | `make test TEST=latency_stream_second_slot SEED=1` |
 | idle-link latency of a lone AR or message at a beat interval of D = 2, 4, 8 cycles (1.024, 0.512, 0.256 Gb/s per lane), default and dense sets | 6 + 2 x (D - 1) to the PHY (8, 12, 20), or 6 + 3 x (D - 1) when a marker beat is taken on the way (9, 15, 27); 8 + (D - 1) from it | default set, seeds 1 and 2: without a marker beat at most 7, 11 and 19 cycles, with one at most 8, 15 and 27; dense set: at most 6, 10 and 14, with a marker beat 6, 14 and 22; 7 from the PHY in both | `make test TEST=latency_reduced_rates SEED=1`, `make test TEST=latency_all_kinds SEED=1 FORMAT=dense` |
-| idle-link latency, every record kind and a lone AR or message at D = 2, 4, 8, sequenced format set | at most 6 cycles to the PHY and 8 from it at 2.048 Gb/s; 6 + 2 x (D - 1) to the PHY (8, 12, 20), or 6 + 3 x (D - 1) when a marker beat is taken on the way (9, 15, 27); 8 + (D - 1) from it | missed, a listed known issue; seeds 1 and 2 alike: to the PHY at 2.048 Gb/s AR and AW 9 cycles, W with a strobe clear 8, message with data bits 63:32 set 7, R and B 6, stream 5; a lone AR 10, 14 and 22 at D = 2, 4 and 8, and 10, 14 and 30 with a marker beat; lone messages within bounds; from the PHY 7, stream and second slot 8 | `make test TEST=latency_all_kinds SEED=1 FORMAT=seq` |
+| idle-link latency, every record kind and a lone AR or message at D = 2, 4, 8, sequenced format set | at most 6 cycles to the PHY and 8 from it at 2.048 Gb/s; 6 + 2 x (D - 1) to the PHY (8, 12, 20), or 6 + 3 x (D - 1) when a marker beat is taken on the way (9, 15, 27); 8 + (D - 1) from it | missed, a listed known issue; seeds 1 and 2 alike: to the PHY at 2.048 Gb/s AR and AW 9 cycles, W with a strobe clear 8, message with data bits 63:32 set 7, R and B 6, stream 5; a lone AR at D = 2, 4 and 8 at most 10, 14 and 22 over the test's probes, and 10, 14 and 30 with a marker beat (the formatter rule allows up to 12, 16 and 24, or 13, 19 and 31); lone messages within bounds; from the PHY 7, stream and second slot 8 | `make test TEST=latency_all_kinds SEED=1 FORMAT=seq` |
 | damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 100.00% of 1,109 (seed 1) and of 1,105 (seed 2) in the default build; in the dense build, before the lanes lock hold and the stream slice, 100.00% of 1,108 and 99.82% of 1,105; none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
 | stream goodput, 1 KB and 4 KB packets, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways, 16 / 8 / 4 lanes | at least 95% of payload capacity | 95.8% to 97.7% / 95.8% to 97.8% / 95.6% to 97.7% over every configuration, default and dense builds | `make test TEST=stream_goodput_16 SEED=1` (`_8`, `_4`) |
 | stream goodput, 64 and 256-byte packets (reported only) | none | from 81.8% (64 bytes) to about 94% (256 bytes) | `make test TEST=stream_goodput_16 SEED=1` |
@@ -201,8 +201,9 @@ Targets missed:
 
 - The sequenced format set misses the idle-link latency bound to the PHY,
   because most of its programs take more than one formatter cycle: AR and AW
-  take 9 cycles against 6 at 2.048 Gb/s, and a lone AR takes 10, 14 and 22
-  at a beat every 2, 4 and 8 cycles against 8, 12 and 20
+  take 9 cycles against 6 at 2.048 Gb/s, and a lone AR takes at most 12, 16
+  and 24 cycles at a beat every 2, 4 and 8 cycles against 8, 12 and 20, or
+  13, 19 and 31 against 9, 15 and 27 when a marker beat is taken on the way
   (`make test TEST=latency_all_kinds SEED=1 FORMAT=seq`, listed in
   `dv/tests/known_issues.list`). The default and dense sets meet it.
 
