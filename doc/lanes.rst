@@ -252,8 +252,12 @@ The layout is as follows, and every bit not listed is zero.
    * - 8c+55:8c+48
      - receive queue depth of channel c (``vc_lan_own_depth``), c = 0 to 6 in channel order
 
-The receiver takes each CONFIG part from the lowest good lane whose word has the CONFIG tag and a good CRC-8, so a dead lane cannot hold up CONFIG, and takes a record once it has parts 0 to 7 in a row.
-In the same way the peer's aligned bit is taken from any good lane.
+Each receive lane follows the parts of the CONFIG words on it.
+A CONFIG word with a good CRC-8 follows when its part is one above the last CONFIG part on the lane, counting on by one for every damaged word since, or when it is part 0 after a good word of another kind, and part 0 follows part 7.
+For example, after part 3 and a damaged word, part 5 follows, while a lane stuck at part 4 gives at most one word that follows.
+The receiver takes each CONFIG part from the lowest good lane whose word follows, so neither a dead lane nor one stuck at a CONFIG word can hold up CONFIG, and takes a record once it has parts 0 to 7 in a row.
+In the same way the peer's aligned bit is taken from any good lane with a CONFIG word that follows or a deskew word with the aligned flag.
+We decide whether a word follows as it enters the lane, ahead of the deskew FIFO, and the result travels with the word.
 
 Training and lock
 -----------------
@@ -278,11 +282,11 @@ The set and the orientation are frozen when TRAIN or RECOVERY ends and shown in 
 A locked lane stays locked only while it keeps delivering training or deskew words, from the word that locked it until DESKEW ends.
 A valid word is live when it has the training or deskew tag, a correct CRC-8, the lane number the lane locked on and a beat count one above the word before.
 The peer's beat count runs on from TRAIN into DESKEW, so both tags count.
-A CONFIG word with a correct CRC-8 is live as well, because the peer can reach CONFIG while we are still in DESKEW.
+A CONFIG word that follows (see CONFIG record) is live as well, because the peer can reach CONFIG while we are still in DESKEW.
 We advance the expected count on every valid word, so a damaged word costs only itself and the next word compares again.
 A lane unlocks, and needs four good training words again, in two cases.
 
-* 8 valid words in a row are not live. A lane stuck at any word but a CONFIG word goes this way within 8 beats, while a working lane at a bit error rate of 1e-5 practically never loses 8 words in a row, and even a lane with one bad word in 4 stays locked, to be failed later by the marker checks in ACTIVE.
+* 8 valid words in a row are not live. A stuck lane goes this way within 9 beats, while a working lane at a bit error rate of 1e-5 practically never loses 8 words in a row, and even a lane with one bad word in 4 stays locked, to be failed later by the marker checks in ACTIVE.
 * 16 ticks pass with no valid word from the lane, where a tick is a cycle in which any locked lane delivers a word. This catches a silent lane. With up to 3 cycles of skew a working lane sees at most 3 ticks between two of its words, and a lane whose valid sticks high adds at most 8 more before its own bad words take it out.
 
 Consecutive link-down notice words with the lane's own number are neither live nor bad, so a peer that goes DOWN is left to the notice rule (see Link-down notice).

@@ -89,8 +89,9 @@ issues).
   it has held for a marker interval plus 64 beats, counted in the peer's
   beats and in our own, so payload forging training words cannot end a
   recovery at any lane rate. A locked lane that stops delivering training or
-  deskew words leaves the set in TRAIN, RECOVERY and DESKEW, so a lane that
-  dies while the link trains is repaired or degraded as in ACTIVE.
+  deskew words leaves the set in TRAIN, RECOVERY and DESKEW, and CONFIG parts
+  are read only from lanes whose parts follow each other, so a lane that dies
+  or sticks while the link trains is repaired or degraded as in ACTIVE.
 - Idle NULL flits that give way to the next flit, so a lone record meets its
   latency bound at every lane rate.
 - SRAM macro inputs launched from a falling-edge copy in the RAM wrappers, for
@@ -222,11 +223,11 @@ Known weaknesses:
   4 lanes goes DOWN that much later. The wait also counts our own transmit
   beats, for directions at different lane rates, which no test runs.
 - A peer taken DOWN and straight back up while we are in DESKEW or CONFIG is
-  not noticed, and both sides go DOWN at the training timeout. A lane stuck at
-  a valid CONFIG word is not unlocked in DESKEW. No test aims a lane change at
-  the last cycles of TRAIN, drops a lane after alignment in DESKEW, or takes a
-  side DOWN for too few lanes in DESKEW. Only the bound checkers' assertions
-  watch these cases, and the test plan has no cover point for them.
+  not noticed, and both sides go DOWN at the training timeout. No test aims a
+  lane change at the last cycles of TRAIN, drops a lane after alignment in
+  DESKEW, or takes a side DOWN for too few lanes in DESKEW. Only the bound
+  checkers' assertions watch these cases, and the test plan has no cover point
+  for them.
 - A lone stream record reaches `m_axis_tvalid` 8 cycles after the PHY, at the
   bound, because of the stream output's register slice. A stream chunk that
   shares a flit behind another slot, which the latency target does not
