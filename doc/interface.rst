@@ -653,16 +653,16 @@ about 320 cycles after the last lane of its set locked.
 From the word that locks it until DESKEW ends, a lane stays locked only while
 it delivers live words: training or deskew words with a good CRC-8, the lane
 number it locked on and a beat count one above the previous valid word on the
-lane, or CONFIG words whose part follows the last one on the lane (lanes unit
-notes, CONFIG record). A lane unlocks after 8 valid words in a row that are
-not live (consecutive link-down notice words do not count), or once 16 cycles
-in which some locked lane delivers a word pass with no word from it. In TRAIN
-and RECOVERY the set then changes and the wait starts again without it. In
-DESKEW the lane leaves the set. Before alignment the receiver aligns again on
-the remaining lanes, and after it logical lane 0 moves to a live lane. With
-fewer than 4 usable lanes left the receiver is left with fewer than 4 good
-lanes. A lane that dies in CONFIG is repaired from ACTIVE by the lane health
-checks, because each CONFIG part is read from the lowest good lane whose part
+lane, or CONFIG words that follow on the lane (lanes unit notes, CONFIG
+record). A lane unlocks after 8 valid words in a row that are not live
+(consecutive link-down notice words do not count), or once 16 cycles in which
+some locked lane delivers a word pass with no word from it. In TRAIN and
+RECOVERY the set then changes and the wait starts again without it. In DESKEW
+the lane leaves the set. Before alignment the receiver aligns again on the
+remaining lanes, and after it logical lane 0 moves to a live lane. With fewer
+than 4 usable lanes left the receiver is left with fewer than 4 good lanes. A
+lane that dies in CONFIG is repaired from ACTIVE by the lane health checks,
+because each CONFIG part is read from the lowest good lane whose CONFIG word
 follows, so a lane that is silent or stuck at one word is passed over. A lane
 that dies while the link trains therefore ends as one that dies in ACTIVE,
 repaired on a spare or at a narrower width, while a single damaged word never

@@ -253,10 +253,14 @@ The layout is as follows, and every bit not listed is zero.
      - receive queue depth of channel c (``vc_lan_own_depth``), c = 0 to 6 in channel order
 
 Each receive lane follows the parts of the CONFIG words on it.
-A CONFIG word with a good CRC-8 follows when its part is one above the last CONFIG part on the lane, counting on by one for every damaged word since, or when it is part 0 after a good word of another kind, and part 0 follows part 7.
-For example, after part 3 and a damaged word, part 5 follows, while a lane stuck at part 4 gives at most one word that follows.
+A CONFIG word with a good CRC-8 follows when it carries the expected part.
+After a CONFIG word the expected part is the next one, with part 0 after part 7, and after a good word of another kind it is part 0.
+Every damaged word moves the expected part on by one.
+Part 0 also follows while no CONFIG word has come since the last good word of another kind.
+For example, after part 3 and a damaged word, part 5 follows, and a damaged first part 0 or a damaged last deskew word costs only itself, while a lane stuck at part 4 gives at most one word that follows.
 The receiver takes each CONFIG part from the lowest good lane whose word follows, so neither a dead lane nor one stuck at a CONFIG word can hold up CONFIG, and takes a record once it has parts 0 to 7 in a row.
 In the same way the peer's aligned bit is taken from any good lane with a CONFIG word that follows or a deskew word with the aligned flag.
+The locked and aligned flags of training and deskew words need no such check, because a lane stuck at one of those words repeats a flag that was true when it was sent, and the lane watch drops it within 9 beats.
 We decide whether a word follows as it enters the lane, ahead of the deskew FIFO, and the result travels with the word.
 
 Training and lock

@@ -166,7 +166,7 @@ module ura_lan_rx
   ura_lan_mask_t beat_aligned;
   ura_lan_mask_t config_first;
   ura_lan_word_t config_pick;
-  /* verilator lint_off UNUSEDSIGNAL */  // tag, part and data are read, the CRC whole
+  /* verilator lint_off UNUSEDSIGNAL */  // only part and data are read
   ura_lan_cfg_word_t cfg_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cfg_word_ok;

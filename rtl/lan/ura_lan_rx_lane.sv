@@ -50,11 +50,12 @@ module ura_lan_rx_lane
   logic lane_config_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the CRC is checked on the whole word
   ura_lan_ctl_word_t train_word;
-  ura_lan_cfg_word_t in_config_word;
+  ura_lan_ctl_word_t phy_ctl_word;
+  ura_lan_cfg_word_t phy_cfg_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic in_crc_ok;
-  logic in_config;
-  logic in_follows;
+  logic phy_crc_ok;
+  logic phy_config;
+  logic phy_follows;
   logic part_run_q;
   logic [URA_LAN_PART_BITS-1:0] part_next_q;
   logic word_crc_ok;
@@ -99,41 +100,38 @@ module ura_lan_rx_lane
     end
   end
 
-  // Deskew and CONFIG words are recognized ahead of the FIFO to keep the CRC
-  // off the alignment and CONFIG paths.
-  assign in_config_word = phy_rx_data;
-  assign in_crc_ok = ura_lan_crc_ok(phy_rx_data);
-  assign in_config = in_crc_ok && (in_config_word.tag == URA_LAN_TAG_CONFIG);
+  // Deskew words are recognized ahead of the FIFO to keep the CRC off the
+  // alignment path.
+  assign phy_ctl_word = phy_rx_data;
+  assign phy_cfg_word = phy_rx_data;
+  assign phy_crc_ok = ura_lan_crc_ok(phy_rx_data);
+  assign phy_config = phy_crc_ok && (phy_cfg_word.tag == URA_LAN_TAG_CONFIG);
 
   always_ff @(posedge clk) begin
     if (phy_rx_valid) begin
       lane_word_q   <= phy_rx_data;
-      lane_deskew_q <= (phy_rx_data[31:24] == URA_LAN_TAG_DESKEW) && in_crc_ok;
-      lane_config_q <= in_follows;
+      lane_deskew_q <= (phy_ctl_word.tag == URA_LAN_TAG_DESKEW) && phy_crc_ok;
+      lane_config_q <= phy_follows;
     end
   end
 
-  // CONFIG part sequence. A CONFIG word follows when its part is the one after
-  // the last CONFIG part on this lane, counting on by one for every damaged
-  // word since, or is part 0 after a good word of another kind. Only a CONFIG
-  // word that follows is live or read for the record, so a lane stuck at one
-  // CONFIG word is neither, while a damaged word costs only itself.
-  assign in_follows = in_config &&
-      (in_config_word.part == (part_run_q ? part_next_q : URA_LAN_PART_BITS'(0)));
+  // CONFIG part sequence. It is followed on every word of the lane, ahead of
+  // the FIFO, because the FIFO drops words while we align. The expected part
+  // counts on over damaged words, and a good word of another kind restarts it.
+  assign phy_follows = phy_config && ((phy_cfg_word.part == part_next_q) ||
+      (!part_run_q && (phy_cfg_word.part == '0)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       part_run_q  <= 1'b0;
       part_next_q <= '0;
-    end else if (lock_clear) begin
-      part_run_q  <= 1'b0;
-      part_next_q <= '0;
     end else if (phy_rx_valid) begin
-      if (in_config) begin
+      if (phy_config) begin
         part_run_q  <= 1'b1;
-        part_next_q <= in_config_word.part + 1'b1;
-      end else if (in_crc_ok) begin
-        part_run_q <= 1'b0;
+        part_next_q <= phy_cfg_word.part + 1'b1;
+      end else if (phy_crc_ok) begin
+        part_run_q  <= 1'b0;
+        part_next_q <= '0;
       end else begin
         part_next_q <= part_next_q + 1'b1;
       end
@@ -186,13 +184,12 @@ module ura_lan_rx_lane
   // Lock watch. After lock every valid word must be a training or deskew word
   // with the lane number we locked on and the next beat count, or a CONFIG
   // word that follows, from a peer that has moved on while we are still in
-  // DESKEW. The
-  // predicted count advances on every valid word, so a damaged word costs one
-  // word. A lane unlocks after URA_LAN_BAD_LIMIT words in a row that are not
-  // live, or URA_LAN_QUIET_LIMIT set ticks with no word at all, and then needs
-  // four good training words again. A running notice is not counted as bad,
-  // so the notice rule rather than the lane count decides a peer that went
-  // DOWN.
+  // DESKEW. The predicted count advances on every valid word, so a damaged
+  // word costs one word. A lane unlocks after URA_LAN_BAD_LIMIT words in a row
+  // that are not live, or URA_LAN_QUIET_LIMIT set ticks with no word at all,
+  // and then needs four good training words again. A running notice is not
+  // counted as bad, so the notice rule rather than the lane count decides a
+  // peer that went DOWN.
   assign live_tag = (train_word.tag == URA_LAN_TAG_TRAIN) || (train_word.tag == URA_LAN_TAG_DESKEW);
   assign next_count = last_count_q + 1'b1;
   assign word_live = lane_valid_q && (lane_config_q || (live_tag && word_crc_ok &&
