@@ -805,12 +805,12 @@ row 44). No layout of ``ura_rty`` or ``ura_vc`` has run with it yet.
 
 ``ura_lan_tx`` was laid out from the RTL of ``e2a42ee``. ``ura_lan_health``
 was laid out by ``make pnr TOP=ura_lan_health`` on ``7858bb2``, where its RTL
-is still that of ``e2a42ee``, and ``ura_lan_rx_lane`` by ``make pnr
-TOP=ura_lan_rx_lane`` on ``fc66d45``, which has the lock watch of the receive
-lane (its counts of bad words and quiet ticks). Both ran with 3 cores, in 24
-and 8 minutes. The detailed router of ``ura_lan_health`` left one antenna
-violation on one net, which the flow's antenna repair and reroute cleared in
-four rounds with 4 diodes.
+is still that of ``e2a42ee``, with 3 cores in 24 minutes. ``ura_lan_rx_lane``
+was laid out by ``make pnr TOP=ura_lan_rx_lane`` on ``57fb064``, which has the
+lock watch of the receive lane and its CONFIG part tracker, with 8 cores at a
+load of about 10 in 17 minutes. The detailed router of ``ura_lan_health`` left
+one antenna violation on one net, which the flow's antenna repair and reroute
+cleared in four rounds with 4 diodes.
 
 The earlier runs of these two modules, on ``e2a42ee``, were read by the corner
 report before it sorted by slack, so their setup and hold figures were the
@@ -835,7 +835,7 @@ also agrees with the worst setup and hold slack in the flow's own
        no overflow in the global route
    * - ``ura_lan_rx_lane``
      - ``make pnr TOP=ura_lan_rx_lane``
-     - met on ``fc66d45``: 2,211 cells, 42% utilization, no DRC or antenna
+     - met on ``57fb064``: 2,273 cells, 42% utilization, no DRC or antenna
        violation, no unrouted net, slack below
    * - ``ura_lan_health``
      - ``make pnr TOP=ura_lan_health``
@@ -866,18 +866,18 @@ The slack after the final extraction, from ``syn/pnr_report.py``, is in ns.
      - commit
    * - ``ura_lan_rx_lane``
      - slow
-     - +3.155
-     - +0.469
-     - +8.652
-     - +1.354
-     - ``fc66d45``
+     - +4.596
+     - +0.480
+     - +9.064
+     - +0.723
+     - ``57fb064``
    * - ``ura_lan_rx_lane``
      - fast
-     - +4.976
-     - +0.193
-     - +10.043
-     - +0.533
-     - ``fc66d45``
+     - +5.578
+     - +0.198
+     - +10.212
+     - +0.272
+     - ``57fb064``
    * - ``ura_lan_health``
      - slow
      - +4.505
@@ -893,10 +893,10 @@ The slack after the final extraction, from ``syn/pnr_report.py``, is in ns.
      - +0.259
      - ``7858bb2``
 
-The worst setup path of ``ura_lan_rx_lane`` ends at its ``notice_seen``
+The worst setup path of ``ura_lan_rx_lane`` ends at its ``fifo_overflow``
 output, inside the 30% output delay of the SDC, and that of ``ura_lan_health``
 at ``fresh_seen_q[8]``. The worst hold endpoints are a data pin of the lane
-FIFO (``fifo_mem_q[6][25]``) and ``missing_run_q[2]``, at the fast corner
+FIFO (``fifo_mem_q[7][8]``) and ``missing_run_q[2]``, at the fast corner
 about at the 0.2 ns margin of the hold repair.
 
 Gate-level checks

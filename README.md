@@ -168,7 +168,7 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
 | setup slack of the whole design, before placement | no negative slack | on `fc66d45`, the RTL of this tree: 745,449 cells, no failing path after buffering, worst +0.936 ns from `s_axis_tkeep` into the stream input FIFOs (26 levels), every unit at +0.93 ns or more, worst data hold +0.065 ns at the fast corner and `rst_n` removal +0.254 ns. On `71a9525`, before the lanes lock watch: 739,465 cells, worst +0.964 ns, and the SRAM pins no longer fail hold (they were at -0.274 ns before the falling-edge launch) | `make synth` |
 | layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL, before the falling-edge launch of the SRAM inputs. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when it was stopped; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
-| layout, `ura_lan_rx_lane` (one of the 18 receive lanes of `ura_lan`) | every net routed, no DRC, no negative slack at both corners | met on `fc66d45` (the final lanes RTL): 2,211 cells, data setup +3.155 ns slow and +4.976 ns fast, data hold +0.469 ns slow and +0.193 ns fast, `rst_n` recovery +8.652 and +10.043 ns and removal +1.354 and +0.533 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_rx_lane` |
+| layout, `ura_lan_rx_lane` (one of the 18 receive lanes of `ura_lan`) | every net routed, no DRC, no negative slack at both corners | met on `57fb064` (the lanes RTL with the CONFIG part-follow rule): 2,273 cells, data setup +4.596 ns slow and +5.578 ns fast, data hold +0.480 ns slow and +0.198 ns fast, `rst_n` recovery +9.064 and +10.212 ns and removal +0.723 and +0.272 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_rx_lane` |
 | layout, `ura_lan_tx` | every net routed, no DRC, no negative slack at both corners | not finished: on `e2a42ee`, after global routing 18,713 instances, setup +2.647 ns and hold +0.206 ns with no overflow; stopped in detailed routing at 10,667 violations after the third iteration, when work stopped | `make pnr TOP=ura_lan_tx` |
 | layout, `ura_lan_health` | every net routed, no DRC, no negative slack at both corners | met on `7858bb2` (RTL unchanged since `e2a42ee`): 6,928 cells, data setup +4.505 ns slow and +8.321 ns fast, data hold +0.471 ns slow and +0.196 ns fast, `rst_n` recovery +7.508 and +9.644 ns and removal +0.703 and +0.259 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_health` |
 | gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `71a9525` (before the lanes lock watch; not run on the netlist of `fc66d45`), and the check fails as it must without reset (6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
