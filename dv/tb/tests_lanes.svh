@@ -281,6 +281,20 @@ task automatic lanes_start_up(int lanes, logic [1:0] spares, ura_fec_e fec);
   join
 endtask
 
+// Flit checkers and monitors from a fresh start, before the first marker,
+// for a test that brings the link up without wait_active
+function automatic void start_checkers(ura_fec_e fec);
+  for (int d = 0; d < SIDES; d++) begin
+    flit_check[d].restart();
+    flit_check[d].fec_mode = fec;
+    flit_check[d].credit_interval = credit_interval_setting;
+  end
+  channel_ab.fec_on = (fec == URA_FEC_SSC3);
+  channel_ba.fec_on = (fec == URA_FEC_SSC3);
+  monitor_ab.start();
+  monitor_ba.start();
+endfunction
+
 task automatic lanes_bring_up(int lanes, logic [1:0] spares, ura_fec_e fec);
   lanes_start_up(lanes, spares, fec);
   wait_active_no_down($sformatf("link-up at %0d lanes", lanes), BRINGUP_TIMEOUT);
@@ -323,8 +337,8 @@ task automatic check_recoveries();
 endtask
 
 // Both transmitters leave the flit framing and lock again on a marker, and
-// both sides read ACTIVE with the expected widths
-task automatic wait_recovered(string label, bit keep_traffic);
+// both sides read ACTIVE with the expected widths unless check_lanes is clear
+task automatic wait_recovered(string label, bit keep_traffic, bit check_lanes = 1);
   longint unsigned exits[SIDES], locks[SIDES], start;
   exits = '{monitor_ab.exits, monitor_ba.exits};
   locks = '{monitor_ab.locks, monitor_ba.locks};
@@ -357,7 +371,7 @@ task automatic wait_recovered(string label, bit keep_traffic);
     firmware_a.wait_state(URA_LINK_ACTIVE, BRINGUP_TIMEOUT);
     firmware_b.wait_state(URA_LINK_ACTIVE, BRINGUP_TIMEOUT);
   join
-  check_lanes_status(label);
+  if (check_lanes) check_lanes_status(label);
 endtask
 
 task automatic lane_traffic(int reads);
@@ -1148,13 +1162,13 @@ endfunction
 
 // A recovery that must end ACTIVE on both sides. Both states are polled all
 // along, so a side that drops to DOWN fails the test at once.
-task automatic recover_without_down(string label);
+task automatic recover_without_down(string label, bit check_lanes = 1);
   bit done;
   ura_link_state_e states[SIDES];
   done = 0;
   fork
     begin
-      wait_recovered(label, 0);
+      wait_recovered(label, 0, check_lanes);
       done = 1;
     end
     begin
@@ -1732,15 +1746,7 @@ task automatic test_requests_while_training();
     firmware_a.program_default_table(URA_FEC_SSC3);
     firmware_b.program_default_table(URA_FEC_SSC3);
   join
-  for (int d = 0; d < SIDES; d++) begin
-    flit_check[d].restart();
-    flit_check[d].fec_mode = URA_FEC_SSC3;
-    flit_check[d].credit_interval = credit_interval_setting;
-  end
-  channel_ab.fec_on = 1;
-  channel_ba.fec_on = 1;
-  monitor_ab.start();
-  monitor_ba.start();
+  start_checkers(URA_FEC_SSC3);
 
   firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
   firmware_a.wait_state(URA_LINK_TRAIN, BRINGUP_TIMEOUT);
@@ -1781,13 +1787,14 @@ endtask
 // Lanes that stop or lock late in training ------------------------------------
 
 // From an arm cycle on, the first beat in which each transmitter sends locked
-// training words, deskew words or CONFIG words on at least 16 lanes, the lane
-// use and width of its first whole CONFIG record, and the cycle at which each
-// receive lane has taken 4 good training words in a row by the lock rule of
-// the lanes notes
+// training words, deskew words, aligned deskew words or CONFIG words on at
+// least 16 lanes, the lane use and width of its first whole CONFIG record,
+// and the cycle at which each receive lane has taken 4 good training words in
+// a row by the lock rule of the lanes notes
 bit lock_watch = 0;
 longint unsigned tx_locked_at[SIDES];
 longint unsigned tx_deskew_at[SIDES];
+longint unsigned tx_aligned_at[SIDES];
 longint unsigned tx_config_at[SIDES];
 longint unsigned rx_lock_at[SIDES][URA_NUM_PHY_LANES];
 int rx_run[SIDES][URA_NUM_PHY_LANES];
@@ -1811,6 +1818,7 @@ function automatic void arm_lock_watch();
   for (int side = 0; side < SIDES; side++) begin
     tx_locked_at[side] = 0;
     tx_deskew_at[side] = 0;
+    tx_aligned_at[side] = 0;
     tx_config_at[side] = 0;
     tx_offered_at[side] = 0;
     tx_part_next[side] = -1;
@@ -1820,6 +1828,28 @@ function automatic void arm_lock_watch();
     end
   end
   lock_watch = 1;
+endfunction
+
+// Lanes of one beat with good CONFIG words, and with good deskew words that
+// carry the aligned bit
+function automatic int config_lanes(logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
+  int count;
+  count = 0;
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    if (words[l][31:27] == 5'b11000 && words[l][7:0] == lane_crc8(words[l])) count++;
+  end
+  return count;
+endfunction
+
+function automatic int aligned_lanes(logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
+  int count;
+  count = 0;
+  for (int l = 0; l < URA_NUM_PHY_LANES; l++) begin
+    if (words[l][31:24] == DESKEW_TAG && words[l][18] && words[l][7:0] == lane_crc8(words[l])) begin
+      count++;
+    end
+  end
+  return count;
 endfunction
 
 function automatic void watch_tx(int side,
@@ -1836,6 +1866,9 @@ function automatic void watch_tx(int side,
   end
   if (locked >= URA_NUM_LANES && tx_locked_at[side] == 0) tx_locked_at[side] = cycle;
   if (deskew >= URA_NUM_LANES && tx_deskew_at[side] == 0) tx_deskew_at[side] = cycle;
+  if (aligned_lanes(words) >= URA_NUM_LANES && tx_aligned_at[side] == 0) begin
+    tx_aligned_at[side] = cycle;
+  end
   if (configs >= URA_NUM_LANES && tx_config_at[side] == 0) tx_config_at[side] = cycle;
   if (configs >= URA_NUM_LANES) watch_config(side, words[0]);
 endfunction
@@ -2299,6 +2332,383 @@ task automatic test_payload_training_reduced_rate();
   lane_traffic(40);
 endtask
 
+// CONFIG word stuck on one lane -----------------------------------------------
+
+// Once armed for a direction, the block below sticks the transmit lane that
+// reaches receive lane stick_rx_lane at the CONFIG word it carries in the
+// sender's first pass of CONFIG parts. It does so at the first part from
+// stick_want_part on at which the receiver's transmitter sends CONFIG words,
+// or with stick_deskew set, at part stick_want_part itself if the receiver's
+// transmitter then sends aligned deskew words. The stuck copies that reach
+// the receive lane are then counted.
+int stick_dir = -1;
+int stick_lane;
+int stick_rx_lane;
+int stick_want_part;
+bit stick_deskew;
+string stick_missed;
+string stick_broken;
+int stick_part;
+int stick_run;
+logic [URA_LANE_BITS-1:0] stick_word;
+longint unsigned stick_cycle;
+longint unsigned stick_arrival;
+longint unsigned stick_sender_config_at;
+longint unsigned stick_receiver_config_at;
+longint unsigned stick_exits[SIDES];
+
+// A transmitter shows a new state at most one beat and one cycle after the
+// change, as the lanes notes give it for the notice words, so a receiver whose
+// first CONFIG words leave 3 cycles after a stuck copy arrived was still in
+// DESKEW when it arrived
+localparam int STICK_STATE_MARGIN = 3;
+localparam int STICK_COPIES_MIN = 16;
+
+function automatic void arm_config_stick(int dir, int rx_lane, int part, bit in_deskew);
+  stick_rx_lane = rx_lane;
+  stick_lane = dir_reversed(dir) ? URA_NUM_PHY_LANES - 1 - rx_lane : rx_lane;
+  stick_want_part = part;
+  stick_deskew = in_deskew;
+  stick_missed = "";
+  stick_broken = "";
+  stick_part = -1;
+  stick_run = 0;
+  stick_cycle = 0;
+  stick_arrival = 0;
+  stick_sender_config_at = 0;
+  stick_receiver_config_at = 0;
+  stick_exits = '{monitor_ab.exits, monitor_ba.exits};
+  stick_dir = dir;
+endfunction
+
+function automatic void stick_now(logic [URA_LANE_BITS-1:0] word, int part, string receiver_kind);
+  if (stick_dir == 0) channel_ab.fail_lane(stick_lane, 0, word, 0);
+  else channel_ba.fail_lane(stick_lane, 0, word, 0);
+  stick_word = word;
+  stick_part = part;
+  stick_cycle = cycle;
+  $display("cycle %0d: %s->%s transmit lane %0d (receive lane %0d) sticks at %08x, CONFIG part %0d, from its next beat; side %s transmits %s",
+           cycle, side_name(stick_dir), side_name(1 - stick_dir), stick_lane, stick_rx_lane, word,
+           part, side_name(1 - stick_dir), receiver_kind);
+endfunction
+
+always @(posedge clk) begin
+  logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] sent, back, received;
+  logic [URA_NUM_PHY_LANES-1:0] valid;
+  logic sent_ready, back_ready;
+  logic [URA_LANE_BITS-1:0] word;
+  int part;
+  if (stick_dir >= 0) begin
+    sent = (stick_dir == 0) ? phy_tx_data_a : phy_tx_data_b;
+    sent_ready = (stick_dir == 0) ? phy_tx_ready_a : phy_tx_ready_b;
+    back = (stick_dir == 0) ? phy_tx_data_b : phy_tx_data_a;
+    back_ready = (stick_dir == 0) ? phy_tx_ready_b : phy_tx_ready_a;
+    received = (stick_dir == 0) ? phy_rx_data_b : phy_rx_data_a;
+    valid = (stick_dir == 0) ? phy_rx_valid_b : phy_rx_valid_a;
+    if (back_ready && config_lanes(back) >= URA_NUM_LANES && stick_receiver_config_at == 0) begin
+      stick_receiver_config_at = cycle;
+    end
+
+    // Sender's first pass of CONFIG parts
+    if (sent_ready && stick_cycle == 0 && stick_missed == "" &&
+        config_lanes(sent) >= URA_NUM_LANES) begin
+      word = sent[stick_lane];
+      part = int'(word[26:24]);
+      if (stick_sender_config_at == 0) begin
+        stick_sender_config_at = cycle;
+        if (part != 0) stick_missed = $sformatf("the sender's first CONFIG word was part %0d", part);
+      end
+      if (stick_missed == "" && stick_deskew) begin
+        if (part == stick_want_part) begin
+          if (back_ready && aligned_lanes(back) >= URA_NUM_LANES && stick_receiver_config_at == 0) begin
+            stick_now(word, part, beat_kind(back));
+          end else begin
+            stick_missed = $sformatf("at part %0d the receiver transmitted %s, not aligned deskew words",
+                                     part, beat_kind(back));
+          end
+        end
+      end else if (stick_missed == "" && part >= stick_want_part && part <= 6 &&
+                   stick_receiver_config_at != 0) begin
+        stick_now(word, part, beat_kind(back));
+      end else if (stick_missed == "" && part >= 6) begin
+        stick_missed = $sformatf("the receiver transmitted no CONFIG word up to part %0d of the sender's first pass",
+                                 part);
+      end
+    end
+
+    // Stuck copies on the receive lane
+    if (stick_cycle != 0 && valid[stick_rx_lane]) begin
+      if (received[stick_rx_lane] == stick_word) begin
+        stick_run++;
+        if (stick_run == 2) stick_arrival = cycle;
+      end else begin
+        if (stick_run >= 2 && stick_broken == "") begin
+          stick_broken = $sformatf("receive lane %0d delivered %08x in cycle %0d after %0d stuck copies",
+                                   stick_rx_lane, received[stick_rx_lane], cycle, stick_run - 1);
+        end
+        stick_run = 0;
+      end
+    end
+  end
+end
+
+// The stimulus as it happened, and a failure if it missed
+function automatic void check_config_stick(string label);
+  logic [URA_LANE_BITS-1:0] channel_word;
+  longint unsigned channel_at;
+  int receiver;
+  receiver = 1 - stick_dir;
+  if (stick_cycle == 0) begin
+    tb_fail($sformatf("stimulus: %s: no lane stuck, %s", label,
+                      (stick_missed != "") ? stick_missed : "the sender transmitted no CONFIG beat"));
+  end
+  if (stick_broken != "") tb_fail($sformatf("stimulus: %s: %s", label, stick_broken));
+  channel_word = (stick_dir == 0) ? channel_ab.stuck_word[stick_lane] : channel_ba.stuck_word[stick_lane];
+  channel_at = (stick_dir == 0) ? channel_ab.failed_at[stick_lane] : channel_ba.failed_at[stick_lane];
+  if (channel_at != stick_cycle + 1 || channel_word != stick_word) begin
+    tb_fail($sformatf("stimulus: %s: the channel holds %08x from cycle %0d, wanted %08x from cycle %0d",
+                      label, channel_word, channel_at, stick_word, stick_cycle + 1));
+  end
+  if (stick_word[31:27] != 5'b11000 || stick_word[7:0] != lane_crc8(stick_word)) begin
+    tb_fail($sformatf("stimulus: %s: the stuck word %08x is not a CONFIG word with a good CRC-8",
+                      label, stick_word));
+  end
+  if (stick_run - 1 < STICK_COPIES_MIN) begin
+    tb_fail($sformatf("stimulus: %s: only %0d stuck copies in a row reached receive lane %0d",
+                      label, stick_run - 1, stick_rx_lane));
+  end
+  $display("%s: the stuck word %08x is a CONFIG word (tag %02x, part %0d, record bits %04x, CRC-8 %02x good), from the first pass that side %s began at cycle %0d; side %s's receive lane %0d got %0d stuck copies in a row from cycle %0d",
+           label, stick_word, stick_word[31:24], stick_part, stick_word[23:8], stick_word[7:0],
+           side_name(stick_dir), stick_sender_config_at, side_name(receiver), stick_rx_lane,
+           stick_run - 1, stick_arrival);
+  if (stick_deskew) begin
+    $display("%s: side %s transmitted aligned deskew words from cycle %0d and still at the stick in cycle %0d, so it had aligned, and its first CONFIG words in cycle %0d, %0d cycles after the first stuck copy was on its receive lane, so it was still in DESKEW then",
+             label, side_name(receiver), tx_aligned_at[receiver], stick_cycle,
+             stick_receiver_config_at, longint'(stick_receiver_config_at) - longint'(stick_arrival));
+    if (stick_receiver_config_at < stick_arrival + longint'(STICK_STATE_MARGIN)) begin
+      tb_fail($sformatf("stimulus: %s: side %s transmitted CONFIG words in cycle %0d, fewer than %0d cycles after the first stuck copy arrived in cycle %0d",
+                        label, side_name(receiver), stick_receiver_config_at, STICK_STATE_MARGIN,
+                        stick_arrival));
+    end
+  end else begin
+    $display("%s: side %s transmitted CONFIG words from cycle %0d, no later than the stick in cycle %0d",
+             label, side_name(receiver), stick_receiver_config_at, stick_cycle);
+  end
+endfunction
+
+// The link is ACTIVE after the stick. A stuck lane still in the receiver's
+// set fails its marker checks: in use, it starts a recovery onto a spare,
+// and out of use it only leaves LANE_GOOD. A lane that left the set in
+// DESKEW was never offered to the peer.
+task automatic config_stuck_repair(string label, int recoveries_before);
+  int receiver;
+  bit in_set, in_use;
+  longint unsigned start;
+  logic [URA_APB_DATA_BITS-1:0] good, errors;
+  string where;
+  receiver = 1 - stick_dir;
+  start = cycle;
+  while (!(monitor_ab.locked() && monitor_ba.locked())) begin
+    if (cycle - start > longint'(DEATH_POLL_TIMEOUT)) begin
+      tb_fail($sformatf("%s: no marker beat on the lanes within %0d cycles of ACTIVE", label,
+                        DEATH_POLL_TIMEOUT));
+    end
+    @(posedge clk);
+  end
+  if (monitor_ab.exits != stick_exits[0] + longint'(recoveries_before) ||
+      monitor_ba.exits != stick_exits[1] + longint'(recoveries_before)) begin
+    tb_fail($sformatf("%s: the transmitters left the framing %0d and %0d times since the stick was armed, %0d expected before the marker checks",
+                      label, monitor_ab.exits - stick_exits[0], monitor_ba.exits - stick_exits[1],
+                      recoveries_before));
+  end
+  if (tx_offered_at[receiver] == 0) tb_fail($sformatf("%s: side %s sent no whole CONFIG record",
+                                                      label, side_name(receiver)));
+  in_set = tx_offered[receiver][stick_lane];
+  in_use = (stick_dir == 0) ? monitor_ab.lane_in_use(stick_lane) :
+      monitor_ba.lane_in_use(stick_lane);
+  if (!in_set) where = "left the set in DESKEW";
+  else if (in_use) where = "is in use in ACTIVE";
+  else where = "is an unused spare in ACTIVE";
+  $display("%s: side %s offered lanes %05x in its first record, so transmit lane %0d %s", label,
+           side_name(receiver), tx_offered[receiver], stick_lane, where);
+  update_maps();
+  if (in_use) begin
+    wait_recovered(label, 0);
+  end else begin
+    start = cycle;
+    do begin
+      fw_read(receiver, REG_LANE_GOOD, good);
+      if (cycle - start > longint'(DEATH_POLL_TIMEOUT)) begin
+        tb_fail($sformatf("%s: side %s LANE_GOOD %05x still holds receive lane %0d after %0d cycles",
+                          label, side_name(receiver), good[URA_NUM_PHY_LANES-1:0], stick_rx_lane,
+                          DEATH_POLL_TIMEOUT));
+      end
+    end while (good[stick_rx_lane]);
+    check_lanes_status(label);
+  end
+  fw_read(receiver, 12'(int'(REG_LANE_MARKER_ERR) + 4 * stick_rx_lane), errors);
+  $display("%s: side %s LANE_MARKER_ERR[%0d] %0d", label, side_name(receiver), stick_rx_lane, errors);
+  if (in_set && errors < 2) begin
+    tb_fail($sformatf("%s: receive lane %0d left LANE_GOOD after %0d marker check failures, two without a marker expected",
+                      label, stick_rx_lane, errors));
+  end
+endtask
+
+// MARKER_INTERVAL 32, TRAIN_TIMEOUT 20,000 and each direction straight or
+// reversed by the seed
+task automatic config_stick_setup();
+  lock_trace = $test$plusargs("FORGE_TRACE");
+  errors_expected = 1;
+  set_reversed(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)));
+  $display("A->B %s, B->A %s", channel_ab.reversed ? "reversed" : "straight",
+           channel_ba.reversed ? "reversed" : "straight");
+  set_marker_interval(DEATH_MARKER_INTERVAL);
+  write_both(REG_TRAIN_TIMEOUT, 32'(DEATH_TRAIN_TIMEOUT));
+endtask
+
+// A fresh bring-up in which the peer's lane to our receive lane 0 sticks at
+// a CONFIG word: at a part from 1 to 6 of the peer's first pass while both
+// sides are in CONFIG, or with in_deskew at the peer's first or second CONFIG
+// word while we are in DESKEW after our alignment. For the second, seven
+// damaged deskew words on one lane toward the peer make its first alignment
+// target miss, so the peer aligns after us and starts CONFIG while we wait.
+// We can only act on the peer's first CONFIG beat once its word is in on every
+// lane, so config_stuck_deskew skews receive lane l by l mod 4 cycles, and the
+// stuck copies on lane 0 arrive a few cycles before the words of the late lanes.
+task automatic config_stuck_bring_up(int receiver, bit in_deskew);
+  int peer, part, lane, delay_lane, hits;
+  string label;
+  peer = 1 - receiver;
+  part = in_deskew ? int'($urandom_range(0, 1)) : int'($urandom_range(1, 6));
+  lane = dir_reversed(peer) ? URA_NUM_PHY_LANES - 1 : 0;
+  if (in_deskew) begin
+    label = $sformatf("%s->%s transmit lane %0d stuck at CONFIG part %0d in DESKEW after alignment",
+                      side_name(peer), side_name(receiver), lane, part);
+  end else begin
+    label = $sformatf("%s->%s transmit lane %0d stuck at CONFIG part %0d or later in CONFIG",
+                      side_name(peer), side_name(receiver), lane, part);
+  end
+  arm_lock_watch();
+  arm_config_stick(peer, 0, part, in_deskew);
+  if (in_deskew) begin
+    delay_lane = int'($urandom_range(1, URA_NUM_LANES - 1));
+    if (receiver == 0) begin
+      channel_ab.aim_words(delay_lane, 32'hFFF8_0000, {DESKEW_TAG, 5'(delay_lane), 19'h0}, 0, 31, 7);
+    end else begin
+      channel_ba.aim_words(delay_lane, 32'hFFF8_0000, {DESKEW_TAG, 5'(delay_lane), 19'h0}, 0, 31, 7);
+    end
+  end
+  lanes_start_up(16, 2'b11, URA_FEC_SSC3);
+  start_checkers(URA_FEC_SSC3);
+  fw_write(receiver, REG_LANE_MARKER_ERR, 32'h0);
+  write_both(REG_IRQ_ENABLE, IRQ_DOWN_BITS);
+  irq_fail_label = label;
+
+  // A lane that leaves the set in DESKEW changes the map from the first marker
+  fork
+    wait_active_no_down(label, BRINGUP_TIMEOUT);
+    begin
+      wait (tx_offered_at[receiver] != 0);
+      if (!tx_offered[receiver][lane]) update_maps();
+    end
+  join
+  check_config_stick(label);
+  if (in_deskew) begin
+    hits = (receiver == 0) ? channel_ab.word_aim_hits : channel_ba.word_aim_hits;
+    $display("%s: %0d deskew words of transmit lane %0d toward side %s damaged, side %s first transmitted aligned deskew words in cycle %0d and side %s in cycle %0d (0 for never)",
+             label, hits, delay_lane, side_name(peer), side_name(receiver),
+             tx_aligned_at[receiver], side_name(peer), tx_aligned_at[peer]);
+    if (hits != 7) tb_fail($sformatf("stimulus: %s: %0d deskew words damaged, 7 wanted", label, hits));
+  end
+  config_stuck_repair(label, 0);
+  lane_traffic(30);
+  check_no_train_timeout(label);
+  irq_fail_label = "";
+  write_both(REG_IRQ_ENABLE, 32'h0);
+  stick_dir = -1;
+endtask
+
+task automatic test_config_stuck_bringup();
+  int first;
+  config_stick_setup();
+  first = int'($urandom_range(0, 1));
+  for (int round = 0; round < 2; round++) begin
+    if (round > 0) lanes_take_down();
+    config_stuck_bring_up(first ^ round, 0);
+  end
+  check_nothing_lost("CONFIG words stuck in bring-ups");
+endtask
+
+task automatic test_config_stuck_deskew();
+  int first;
+  config_stick_setup();
+  first = int'($urandom_range(0, 1));
+  for (int round = 0; round < 2; round++) begin
+    if (round > 0) lanes_take_down();
+    config_stuck_bring_up(first ^ round, 1);
+  end
+  check_nothing_lost("CONFIG words stuck in DESKEW");
+endtask
+
+// The peer asks for a recovery just after one of its own marker beats, with
+// traffic of every kind both ways, and its lane to our receive lane 0 sticks
+// at a CONFIG word while both sides are in CONFIG
+task automatic config_stuck_recovery_round(int peer);
+  int receiver, part, lane, reads, writes;
+  string label;
+  receiver = 1 - peer;
+  part = int'($urandom_range(1, 6));
+  lane = dir_reversed(peer) ? URA_NUM_PHY_LANES - 1 : 0;
+  label = $sformatf("%s->%s transmit lane %0d stuck at CONFIG part %0d or later in a recovery",
+                    side_name(peer), side_name(receiver), lane, part);
+  irq_fail_label = label;
+  fw_write(receiver, REG_LANE_MARKER_ERR, 32'h0);
+  queue_all_traffic(0, 10);
+  queue_all_traffic(1, 10);
+  repeat ($urandom_range(50, 250)) @(posedge clk);
+  arm_lock_watch();
+  arm_config_stick(peer, 0, part, 0);
+  fork
+    recover_without_down(label, 0);
+    begin
+      @(posedge clk);
+      if (peer == 0) begin
+        wait (monitor_ab.period_beat == 1);
+        firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      end else begin
+        wait (monitor_ba.period_beat == 1);
+        firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      end
+      reads = model.host_outstanding(0) + model.host_outstanding(1);
+      writes = model.host_writes_outstanding(0) + model.host_writes_outstanding(1);
+      $display("%s: recovery asked for in cycle %0d with %0d reads and %0d writes outstanding",
+               label, cycle, reads, writes);
+    end
+  join
+  if (reads + writes == 0) tb_fail($sformatf("stimulus: %s: no AXI transfer outstanding", label));
+  check_config_stick(label);
+  config_stuck_repair(label, 1);
+  drain(DRAIN_TIMEOUT);
+  check_no_train_timeout(label);
+  irq_fail_label = "";
+  stick_dir = -1;
+endtask
+
+task automatic test_config_stuck_recovery();
+  int first;
+  config_stick_setup();
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  write_both(REG_IRQ_ENABLE, IRQ_DOWN_BITS);
+  set_backpressure(10, 10, 5);
+  set_write_backpressure(10, 10, 5);
+  set_stream_backpressure(10, 10);
+  set_message_backpressure(10, 10);
+  first = int'($urandom_range(0, 1));
+  for (int round = 0; round < 2; round++) config_stuck_recovery_round(first ^ round);
+  write_both(REG_IRQ_ENABLE, 32'h0);
+  check_nothing_lost("CONFIG words stuck in recoveries");
+endtask
+
 // Test selection for this group
 function automatic bit lanes_has(string name);
   return name inside {"degrade_16_to_8", "degrade_8_to_4", "repair_one_spare",
@@ -2311,7 +2721,8 @@ function automatic bit lanes_has(string name);
                       "notice_lookalike_payload", "forged_lock_recovery",
                       "table_write_recovery", "requests_while_training",
                       "lane_dies_lock_wait", "lane_dies_deskew", "late_lane_reduced_rate",
-                      "payload_training_reduced_rate"};
+                      "payload_training_reduced_rate", "config_stuck_bringup",
+                      "config_stuck_recovery", "config_stuck_deskew"};
 endfunction
 
 function automatic void lanes_setup(string name);
@@ -2322,6 +2733,10 @@ function automatic void lanes_setup(string name);
   monitor_ab.exits_allowed = 1;
   monitor_ba.exits_allowed = 1;
   if (name inside {"reversal_repair", "lane_corr_physical"}) set_reversed(1, 1);
+
+  // A lane whose words keep coming every cycle never gets shorter skew, so
+  // this must be set before the channels carry their first words
+  if (name == "config_stuck_deskew") skew_by_lane();
 endfunction
 
 `URA_TEST_THEN(degrade_16_to_8, check_recoveries)
@@ -2352,3 +2767,6 @@ endfunction
 `URA_TEST_THEN(lane_dies_deskew, check_recoveries)
 `URA_TEST_THEN(late_lane_reduced_rate, check_recoveries)
 `URA_TEST_THEN(payload_training_reduced_rate, check_recoveries)
+`URA_TEST_THEN(config_stuck_bringup, check_recoveries)
+`URA_TEST_THEN(config_stuck_recovery, check_recoveries)
+`URA_TEST_THEN(config_stuck_deskew, check_recoveries)
