@@ -45,7 +45,14 @@ module ura_lan_checker
     input ura_lan_mask_t rx_map_in_use,
     input ura_lan_mask_t rx_map_in_use_next,
     input ura_lan_mask_t rx_use_lanes,
-    input ura_lan_mask_t rx_use_next
+    input ura_lan_mask_t rx_use_next,
+    input logic rx_read_fire,
+    input ura_lan_mask_t rx_read_lanes,
+    input logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] rx_head_word,
+    input ura_lan_mask_t rx_head_config,
+    input logic rx_cfg_accept,
+    input ura_lan_word_t rx_cfg_word,
+    input logic rx_ctl_peer_aligned
 );
 
   ura_link_state_e state_prev_q;
@@ -211,6 +218,65 @@ module ura_lan_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       deskew_held && !rx_ctl_aligned && (rx_ctl_good_lanes != $past(rx_ctl_good_lanes)));
 
+  // Aligned beats as read, with the lanes whose CONFIG word follows
+  logic beat_read_q;
+  logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] beat_words_q;
+  ura_lan_mask_t beat_read_lanes_q;
+  ura_lan_mask_t beat_follow_q;
+  ura_lan_mask_t beat_first_read;
+  ura_lan_word_t beat_pick;
+  ura_lan_mask_t beat_peer_aligned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_read_q <= 1'b0;
+    end else begin
+      beat_read_q <= rx_read_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_read_fire) begin
+      beat_words_q <= rx_head_word;
+      beat_read_lanes_q <= rx_read_lanes;
+      beat_follow_q <= rx_head_config & rx_read_lanes;
+    end
+  end
+
+  assign beat_first_read = beat_read_lanes_q & (~beat_read_lanes_q + 1'b1);
+
+  always_comb begin
+    beat_pick = '0;
+    for (int lane = URA_NUM_PHY_LANES - 1; lane >= 0; lane--) begin
+      if (beat_follow_q[lane]) begin
+        beat_pick = beat_words_q[lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < URA_NUM_PHY_LANES; lane++) begin : g_beat_lane
+    /* verilator lint_off UNUSEDSIGNAL */  // only tag and flag are read
+    ura_lan_ctl_word_t word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign word = beat_words_q[lane];
+    assign beat_peer_aligned[lane] = beat_follow_q[lane] || (beat_read_lanes_q[lane] &&
+        ura_lan_crc_ok(beat_words_q[lane]) && (word.tag == URA_LAN_TAG_DESKEW) && word.flag);
+  end
+
+  // A CONFIG part comes from the lowest read lane whose word follows, and the
+  // peer's aligned bit from such a word or an aligned deskew word
+  a_config_part_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_cfg_accept |-> beat_read_q && (beat_follow_q != '0) && (rx_cfg_word == beat_pick));
+
+  a_peer_aligned_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_ctl_peer_aligned |-> beat_read_q && (beat_peer_aligned != '0));
+
+  c_config_part_past_lowest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rx_cfg_accept && ((beat_first_read & beat_follow_q) == '0));
+
   // Causes of DOWN, each on its own
   logic down_step;
 
@@ -295,13 +361,20 @@ bind ura_lan ura_lan_checker u_ura_lan_checker (
     .rx_map_in_use(u_rx.u_map.in_use_q),
     .rx_map_in_use_next(u_rx.u_map.in_use_next),
     .rx_use_lanes(u_rx.use_lanes_q),
-    .rx_use_next(u_rx.use_next)
+    .rx_use_next(u_rx.use_next),
+    .rx_read_fire(u_rx.read_fire),
+    .rx_read_lanes(u_rx.read_lanes),
+    .rx_head_word(u_rx.head_word),
+    .rx_head_config(u_rx.head_config),
+    .rx_cfg_accept(u_rx.cfg_accept),
+    .rx_cfg_word(u_rx.cfg_word),
+    .rx_ctl_peer_aligned(rx_ctl_peer_aligned)
 );
 
 // Lock watch of one receive lane. We follow the beat count from the word that
-// locked the lane and keep our own counts of words that are not live and of
-// set ticks with no word, and the lane must unlock exactly when one of them
-// reaches its limit.
+// locked the lane and the CONFIG part order from the register stage, keep our
+// own counts of words that are not live and of set ticks with no word, and
+// the lane must unlock exactly when one of them reaches its limit.
 module ura_lan_rx_lane_checker
   import ura_pkg::*;
   import ura_lan_pkg::*;
@@ -312,18 +385,31 @@ module ura_lan_rx_lane_checker
     input logic rst_n,
     input ura_lan_word_t lane_word_r1,
     input logic lane_valid_r1,
+    input logic lane_config_r1,
+    input logic word_live,
     input logic lock_clear,
     input logic watch_enable,
     input logic watch_tick,
     input logic notice_enable,
-    input logic locked
+    input logic locked,
+    input logic fifo_clear,
+    input logic fifo_write_enable,
+    input logic fifo_pop,
+    input logic head_valid,
+    input ura_lan_word_t head_word,
+    input logic head_config
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // the CRC is checked on the whole word
   ura_lan_ctl_word_t word;
+  ura_lan_cfg_word_t config_word;
   /* verilator lint_on UNUSEDSIGNAL */
   ura_lan_index_t lane_q;
   ura_lan_count_t expect_q;
+  logic word_good;
+  logic config_good;
+  logic config_follows;
+  logic train_live;
   logic live;
   logic notice_word;
   logic notice_prev_q;
@@ -333,10 +419,53 @@ module ura_lan_rx_lane_checker
   logic [7:0] quiet_q;
 
   assign word = lane_word_r1;
-  assign live = lane_valid_r1 && ura_lan_crc_ok(lane_word_r1) &&
-      ((lane_word_r1[31:27] == URA_LAN_TAG_CONFIG) || (((word.tag == URA_LAN_TAG_TRAIN) ||
-      (word.tag == URA_LAN_TAG_DESKEW)) && (word.lane == lane_q) && (word.count == expect_q)));
-  assign notice_word = (word.tag == URA_LAN_TAG_NOTICE) && ura_lan_crc_ok(lane_word_r1) &&
+  assign config_word = lane_word_r1;
+  assign word_good = ura_lan_crc_ok(lane_word_r1);
+  assign config_good = word_good && (config_word.tag == URA_LAN_TAG_CONFIG);
+
+  // CONFIG part order. The lane tracks it ahead of its input register, so we
+  // take a lock clear one cycle late, as the lane's clear then first applies
+  // to the word in that register.
+  logic clear_q;
+  logic after_config_q;
+  logic [URA_LAN_PART_BITS-1:0] last_part_q;
+  logic [URA_LAN_PART_BITS-1:0] damaged_q;
+  logic [URA_LAN_PART_BITS-1:0] part_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= lock_clear;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_config_q <= 1'b0;
+      last_part_q <= '0;
+      damaged_q <= '0;
+    end else if (clear_q) begin
+      after_config_q <= 1'b0;
+      last_part_q <= '0;
+      damaged_q <= '0;
+    end else if (lane_valid_r1 && !word_good) begin
+      damaged_q <= damaged_q + 1'b1;
+    end else if (lane_valid_r1) begin
+      after_config_q <= config_good;
+      last_part_q <= config_word.part;
+      damaged_q <= '0;
+    end
+  end
+
+  // Every damaged word since the last good one stands for one part
+  assign part_due = after_config_q ? last_part_q + damaged_q + 1'b1 : '0;
+  assign config_follows = config_good && (config_word.part == part_due);
+
+  assign train_live = word_good && ((word.tag == URA_LAN_TAG_TRAIN) ||
+      (word.tag == URA_LAN_TAG_DESKEW)) && (word.lane == lane_q) && (word.count == expect_q);
+  assign live = lane_valid_r1 && (config_follows || train_live);
+  assign notice_word = (word.tag == URA_LAN_TAG_NOTICE) && word_good &&
       ((word.lane == ura_lan_index_t'(LANE)) ||
       (word.lane == ura_lan_index_t'(URA_NUM_PHY_LANES - 1 - LANE)));
   assign bad = lane_valid_r1 && !live &&
@@ -369,10 +498,14 @@ module ura_lan_rx_lane_checker
     end
   end
 
+  // The last word that was not live was a CONFIG word out of order
+  logic stale_config_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_q   <= '0;
       quiet_q <= '0;
+      stale_config_q <= 1'b0;
     end else begin
       if (!locked || !watch_enable || live) begin
         bad_q <= '0;
@@ -383,6 +516,9 @@ module ura_lan_rx_lane_checker
         quiet_q <= '0;
       end else if (watch_tick && (quiet_q != '1)) begin
         quiet_q <= quiet_q + 1'b1;
+      end
+      if (bad) begin
+        stale_config_q <= config_good;
       end
     end
   end
@@ -406,6 +542,114 @@ module ura_lan_rx_lane_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       locked && watch_enable && (quiet_q >= 8'(URA_LAN_QUIET_LIMIT)));
 
+  c_watch_unlock_config :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      locked && watch_enable && (bad_q >= 8'(URA_LAN_BAD_LIMIT)) && stale_config_q);
+
+  // The follow bit of every word against our part order
+  a_config_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_r1 |-> (lane_config_r1 == config_follows));
+
+  c_config_follows_damage :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_r1 && config_follows && after_config_q && (damaged_q != '0));
+
+  // A CONFIG word that repeats the word before it on the lane is never live
+  logic prev_valid_q;
+  ura_lan_word_t prev_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_word_q  <= '0;
+    end else if (clear_q) begin
+      prev_valid_q <= 1'b0;
+    end else if (lane_valid_r1) begin
+      prev_valid_q <= 1'b1;
+      prev_word_q  <= lane_word_r1;
+    end
+  end
+
+  a_config_repeat_dead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_r1 && config_good && prev_valid_q && (lane_word_r1 == prev_word_q) |->
+      !lane_config_r1 && !word_live);
+
+  // Deskew FIFO copy holding our own follow bit with each word. A word
+  // written into an empty FIFO can leave in the same cycle.
+  localparam int unsigned CopyDepth = 2 * URA_LAN_FIFO_DEPTH;
+  localparam int unsigned CopyBits = $clog2(CopyDepth);
+
+  ura_lan_word_t copy_word_q[CopyDepth];
+  logic copy_follow_q[CopyDepth];
+  logic [CopyBits-1:0] copy_first_q;
+  logic [CopyBits-1:0] copy_next_q;
+  logic [CopyBits:0] copy_count_q;
+  logic copy_write;
+  logic copy_valid;
+  ura_lan_word_t copy_word;
+  logic copy_follow;
+  logic copy_pop;
+
+  assign copy_write = fifo_write_enable && lane_valid_r1;
+  assign copy_valid = (copy_count_q != '0) || copy_write;
+  assign copy_word = (copy_count_q != '0) ? copy_word_q[copy_first_q] : lane_word_r1;
+  assign copy_follow = (copy_count_q != '0) ? copy_follow_q[copy_first_q] : config_follows;
+  assign copy_pop = fifo_pop && copy_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_first_q <= '0;
+      copy_next_q  <= '0;
+      copy_count_q <= '0;
+    end else if (fifo_clear) begin
+      copy_first_q <= '0;
+      copy_next_q  <= '0;
+      copy_count_q <= '0;
+    end else begin
+      if (copy_write && !(copy_pop && (copy_count_q == '0))) begin
+        copy_next_q <= copy_next_q + 1'b1;
+      end
+      if (copy_pop && (copy_count_q != '0)) begin
+        copy_first_q <= copy_first_q + 1'b1;
+      end
+      copy_count_q <= copy_count_q + (CopyBits + 1)'(copy_write) - (CopyBits + 1)'(copy_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_write) begin
+      copy_word_q[copy_next_q] <= lane_word_r1;
+      copy_follow_q[copy_next_q] <= config_follows;
+    end
+  end
+
+  a_head_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_valid == copy_valid) &&
+      (!head_valid || ((head_word == copy_word) && (head_config == copy_follow))));
+
+  // The same for a repeat at the FIFO head, from the words popped before it
+  logic popped_valid_q;
+  ura_lan_word_t popped_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_valid_q <= 1'b0;
+      popped_word_q  <= '0;
+    end else if (fifo_clear || clear_q) begin
+      popped_valid_q <= 1'b0;
+    end else if (fifo_pop && head_valid) begin
+      popped_valid_q <= 1'b1;
+      popped_word_q  <= head_word;
+    end
+  end
+
+  a_head_repeat_dead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && popped_valid_q && (head_word == popped_word_q) |-> !head_config);
+
 endmodule
 
 bind ura_lan_rx_lane ura_lan_rx_lane_checker #(
@@ -415,9 +659,17 @@ bind ura_lan_rx_lane ura_lan_rx_lane_checker #(
     .rst_n(rst_n),
     .lane_word_r1(lane_word_q),
     .lane_valid_r1(lane_valid_q),
+    .lane_config_r1(lane_config_q),
+    .word_live(word_live),
     .lock_clear(lock_clear),
     .watch_enable(watch_enable),
     .watch_tick(watch_tick),
     .notice_enable(notice_enable),
-    .locked(locked_q)
+    .locked(locked_q),
+    .fifo_clear(fifo_clear),
+    .fifo_write_enable(fifo_write_enable),
+    .fifo_pop(fifo_pop),
+    .head_valid(head_valid),
+    .head_word(head_word),
+    .head_config(head_config)
 );
