@@ -79,6 +79,28 @@ module tb_lan;
   int unsigned trap_lane[SIDES];
   int unsigned trap_skip[SIDES];
   logic trap_hit[SIDES];
+  // The trapped lane freezes at the word instead, sending it from then on
+  logic trap_stick[SIDES];
+
+  // One receive lane per receiving side watched for a frozen or damaged word:
+  // how often the word reached the lane register, whether the lane was
+  // locked then and when it unlocked, how many of the two words after the
+  // first one were CONFIG words that follow, and how many records were taken
+  // in CONFIG once the word had come twice in a row
+  int watch_lane[SIDES];
+  logic [31:0] watch_word[SIDES];
+  logic [31:0] watch_prev[SIDES];
+  logic watch_prev_valid[SIDES];
+  int unsigned watch_hits[SIDES];
+  logic watch_hit_locked[SIDES];
+  ura_link_state_e watch_hit_state[SIDES];
+  logic watch_locked[SIDES];
+  int unsigned watch_unlock_hits[SIDES];
+  ura_link_state_e watch_unlock_state[SIDES];
+  int unsigned watch_after[SIDES];
+  int unsigned watch_read[SIDES];
+  logic watch_repeat[SIDES];
+  int unsigned watch_records[SIDES];
 
   // Retry models: flit n of a side is hist[side][n], and a receiver accepts
   // only the flit its own E points at, so every flit arrives in order once.
@@ -144,6 +166,10 @@ module tb_lan;
   int unsigned mon_next_part[SIDES];
   logic [127:0] mon_rec[SIDES];
   int unsigned mon_records[SIDES];
+  // The last records sent, and the first one of the current CONFIG
+  logic [127:0] sent_records[SIDES][$];
+  logic [127:0] first_record[SIDES];
+  int unsigned config_passes[SIDES];
   // E the transmitter was given when it loaded the beat now on its lanes, and
   // the E of the record being received. With a slow or random phy_tx_ready the
   // last record part can leave after the side is ACTIVE and has taken flits.
@@ -196,6 +222,30 @@ module tb_lan;
         .lan_csr_status(status[side]),
         .lan_csr_evt(evt[side])
     );
+  end
+
+  // Receiver internals read by the CONFIG checks: the lane register stage with
+  // its follow bit, the aligned beats and the record
+  lane_words_t probe_word[SIDES];
+  logic [LANES-1:0] probe_valid[SIDES];
+  logic [LANES-1:0] probe_follow[SIDES];
+  logic probe_beat_valid[SIDES];
+  lane_words_t probe_beat[SIDES];
+  logic [LANES-1:0] probe_beat_lanes[SIDES];
+  logic probe_record_valid[SIDES];
+  logic [127:0] probe_record[SIDES];
+
+  for (genvar side = 0; side < SIDES; side++) begin : g_probe
+    assign probe_word[side] = g_side[side].u_lan.u_rx.lane_word_r1;
+    assign probe_valid[side] = g_side[side].u_lan.u_rx.lane_valid_r1;
+    assign probe_beat_valid[side] = g_side[side].u_lan.u_rx.beat_valid_q;
+    assign probe_beat[side] = g_side[side].u_lan.u_rx.beat_q;
+    assign probe_beat_lanes[side] = g_side[side].u_lan.u_rx.beat_lanes_q;
+    assign probe_record_valid[side] = g_side[side].u_lan.u_rx.rx_ctl_cfg_valid;
+    assign probe_record[side] = g_side[side].u_lan.u_rx.rx_ctl_cfg_rec;
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign probe_follow[side][lane] = g_side[side].u_lan.u_rx.g_lane[lane].u_rx_lane.lane_config_q;
+    end
   end
 
   initial begin
@@ -321,8 +371,14 @@ module tb_lan;
       if (trap_skip[dir] != 0) begin
         trap_skip[dir]--;
       end else begin
-        // The first marker is hit in its tag, the other words anywhere
-        word[(trap_kind[dir]==TRAP_MARKER)?24+$urandom_range(7) : $urandom_range(31)] ^= 1'b1;
+        if (trap_stick[dir]) begin
+          stuck_word[dir][lane] = word;
+          stuck[dir][lane] = 1'b1;
+        end else begin
+          // The first marker is hit in its tag, the other words anywhere
+          word[(trap_kind[dir]==TRAP_MARKER)?24+$urandom_range(7) : $urandom_range(31)] ^= 1'b1;
+        end
+        watch_start(1 - dir, reversed[dir] ? LANES - 1 - lane : lane, word);
         trap_kind[dir] = TRAP_NONE;
         trap_hit[dir]  = 1'b1;
       end
@@ -337,6 +393,62 @@ module tb_lan;
     end
     return word;
   endfunction
+
+  function automatic void watch_start(int side, int unsigned lane, logic [31:0] word);
+    watch_lane[side] = int'(lane);
+    watch_word[side] = word;
+    watch_prev_valid[side] = 1'b0;
+    watch_hits[side] = 0;
+    watch_hit_locked[side] = 1'b0;
+    watch_locked[side] = 1'b1;
+    watch_unlock_hits[side] = 0;
+    watch_after[side] = 0;
+    watch_read[side] = 0;
+    watch_repeat[side] = 1'b0;
+    watch_records[side] = 0;
+  endfunction
+
+  function automatic logic config_good(logic [31:0] word);
+    return word[31:27] == 5'b11000 && ref_crc8(word[31:8]) == word[7:0];
+  endfunction
+
+  // Watched receive lane, from the lane register stage
+  always @(posedge clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      int lane;
+      logic [31:0] word;
+      lane = watch_lane[side];
+      if (rst_n && lane >= 0) begin
+        if (watch_locked[side] && !status[side].rx_locked_lanes[lane]) begin
+          watch_locked[side] = 1'b0;
+          watch_unlock_hits[side] = watch_hits[side];
+          watch_unlock_state[side] = status[side].state;
+        end
+        if (probe_valid[side][lane]) begin
+          word = probe_word[side][lane];
+          if (watch_after[side] != 0) begin
+            watch_after[side]--;
+            if (config_good(word) && probe_follow[side][lane]) watch_read[side]++;
+          end
+          if (word == watch_word[side]) begin
+            if (watch_hits[side] == 0) begin
+              watch_hit_locked[side] = status[side].rx_locked_lanes[lane];
+              watch_hit_state[side] = status[side].state;
+              watch_after[side] = 2;
+            end
+            if (watch_prev_valid[side] && watch_prev[side] == word) watch_repeat[side] = 1'b1;
+            watch_hits[side]++;
+          end
+          watch_prev[side] = word;
+          watch_prev_valid[side] = 1'b1;
+        end
+        if (watch_repeat[side] && probe_record_valid[side] &&
+            status[side].state == URA_LINK_CONFIG) begin
+          watch_records[side]++;
+        end
+      end
+    end
+  end
 
   // Channel with per-lane skew, optional reversal and lane faults
   always @(posedge clk) begin
@@ -516,6 +628,93 @@ module tb_lan;
     end
   end
 
+  // Records taken by each receiver. Every record taken in CONFIG must be one
+  // of the last the peer sent. We also count the aligned beats that carry a
+  // CONFIG word until the first record is taken, and note the part of the
+  // first and whether deskew words came just before it.
+  int unsigned record_beats[SIDES];
+  int unsigned record_first_part[SIDES];
+  logic record_after_deskew[SIDES];
+  logic beat_deskew[SIDES];
+  logic record_taken[SIDES];
+  int unsigned record_taken_beats[SIDES];
+  logic [127:0] record_taken_value[SIDES];
+  logic first_pass_check;
+
+  always @(posedge clk) begin
+    for (int side = 0; side < SIDES; side++) begin
+      if (!rst_n || status[side].state inside {URA_LINK_DOWN, URA_LINK_TRAIN, URA_LINK_RECOVERY})
+      begin
+        record_beats[side] = 0;
+        record_taken[side] = 1'b0;
+        beat_deskew[side] = 1'b0;
+      end else begin
+        if (probe_record_valid[side] && status[side].state == URA_LINK_CONFIG) begin
+          if (!record_sent(1 - side, probe_record[side])) begin
+            fail($sformatf("side %0d took CONFIG record %h, not one its peer sent", side,
+                           probe_record[side]));
+          end
+          if (!record_taken[side]) begin
+            record_taken[side] = 1'b1;
+            record_taken_beats[side] = record_beats[side];
+            record_taken_value[side] = probe_record[side];
+          end
+          checks++;
+        end
+        if (probe_beat_valid[side]) begin
+          int first;
+          first = -1;
+          for (int lane = LANES - 1; lane >= 0; lane--) begin
+            if (probe_beat_lanes[side][lane] && config_good(probe_beat[side][lane])) first = lane;
+          end
+          if (first >= 0) begin
+            if (record_beats[side] == 0) begin
+              record_first_part[side] = int'(probe_beat[side][first][26:24]);
+              record_after_deskew[side] = beat_deskew[side];
+            end
+            record_beats[side]++;
+          end
+          beat_deskew[side] = 1'b0;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (probe_beat_lanes[side][lane] && probe_beat[side][lane][31:24] == 8'h96 &&
+                ref_crc8(probe_beat[side][lane][31:8]) == probe_beat[side][lane][7:0]) begin
+              beat_deskew[side] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic record_sent(int side, logic [127:0] record);
+    foreach (sent_records[side][index]) begin
+      if (sent_records[side][index] == record) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // On a clean link each receiver takes the peer's first record, which
+  // starts with part 0 right after its deskew words, from the first eight
+  // beats of CONFIG words
+  task automatic check_first_pass();
+    for (int side = 0; side < SIDES; side++) begin
+      if (!record_taken[side]) fail($sformatf("side %0d took no CONFIG record", side));
+      if (!record_after_deskew[side] || record_first_part[side] != 0) begin
+        fail($sformatf("side %0d read CONFIG part %0d first, after deskew words %0b", side,
+                       record_first_part[side], record_after_deskew[side]));
+      end
+      if (record_taken_beats[side] != 8) begin
+        fail($sformatf("side %0d took its first CONFIG record after %0d CONFIG beats, not 8", side,
+                       record_taken_beats[side]));
+      end
+      if (record_taken_value[side] != first_record[1-side]) begin
+        fail($sformatf("side %0d first CONFIG record %h, the peer's first was %h", side,
+                       record_taken_value[side], first_record[1-side]));
+      end
+      checks += 3;
+    end
+  endtask
+
   // Lane map of one direction from the lane-use mask its receiver sent
   task automatic monitor_map(int side);
     logic [127:0] record;
@@ -669,6 +868,7 @@ module tb_lan;
       end
       mon_count[side] = words[0][15:8];
       mon_count_valid[side] = 1'b1;
+      config_passes[side] = 0;
     end else if (tag[7:3] == 5'b11000) begin
       int unsigned part;
       part = int'(tag[2:0]);
@@ -682,6 +882,10 @@ module tb_lan;
           mon_rec[side][16*index+:16] = mon_parts[side][index];
         end
         mon_records[side]++;
+        if (config_passes[side] == 0) first_record[side] = mon_rec[side];
+        config_passes[side]++;
+        sent_records[side].push_back(mon_rec[side]);
+        if (sent_records[side].size() > 4) void'(sent_records[side].pop_front());
         check_record(side);
       end
     end else begin
@@ -833,6 +1037,8 @@ module tb_lan;
       noisy[side] = '0;
       faulted[side] = '0;
       for (int lane = 0; lane < LANES; lane++) train_damage[side][lane] = 0;
+      trap_stick[side] = 1'b0;
+      watch_lane[side] = -1;
       spare_enable[side] = cfg[side].spare_mask;
       for (int chan = 0; chan < URA_NUM_CHAN; chan++) own_depth[side][chan] = 8'($urandom);
     end
@@ -893,6 +1099,7 @@ module tb_lan;
       checks += 4;
     end
     check_lanes();
+    if (first_pass_check) check_first_pass();
   endtask
 
   function automatic int unsigned width_lanes(ura_width_e width);
@@ -1061,7 +1268,9 @@ module tb_lan;
     cfg[1].fec_mode = cfg[0].fec_mode;
     mon_fec[1] = cfg[0].fec_mode;
     wait_cycles(PIPE_DEPTH + 2);
+    first_pass_check = 1'b1;
     bring_up(1'b1);
+    first_pass_check = 1'b0;
     carry_traffic(flits);
     if (markers_seen[0] == 0 || markers_seen[1] == 0) fail("no markers seen");
     if (interval <= 64) begin
@@ -1368,8 +1577,10 @@ module tb_lan;
   endtask
 
   // One bit error in one training, deskew or CONFIG word, or in the first
-  // marker, must cost time but never take the link DOWN
-  task automatic bring_up_error(int unsigned kind, int unsigned part);
+  // marker, must cost time but never take the link DOWN. With follow_check a
+  // damaged CONFIG word must cost only itself: the lane stays in the set and
+  // the two CONFIG words after it on the lane follow.
+  task automatic bring_up_error(int unsigned kind, int unsigned part, logic follow_check = 1'b0);
     int dir;
     int unsigned recovery_before[SIDES];
     int unsigned down_before[SIDES];
@@ -1396,6 +1607,18 @@ module tb_lan;
     // The first marker may still be in the output register
     for (int waited = 0; waited < 4 * rate && !trap_hit[dir]; waited++) @(posedge clk);
     if (!trap_hit[dir]) fail($sformatf("bit error of kind %0d never placed", kind));
+    if (follow_check) begin
+      if (watch_hits[1-dir] == 0 || !watch_hit_locked[1-dir] || watch_after[1-dir] != 0) begin
+        fail($sformatf("damaged CONFIG part %0d not seen on a locked lane with two words after it",
+                       part));
+      end
+      if (watch_read[1-dir] != 2) begin
+        fail($sformatf(
+             "receive lane %0d read %0d of the 2 CONFIG words after its damaged part %0d (state %0d)",
+             watch_lane[1-dir], watch_read[1-dir], part, watch_hit_state[1-dir]));
+      end
+      checks += 2;
+    end
     for (int side = 0; side < SIDES; side++) begin
       if (down_count[side] != down_before[side]) fail("a bit error in training went DOWN");
       if (recovery_count[side] != recovery_before[side]) fail("a bit error in training recovered");
@@ -1695,14 +1918,30 @@ module tb_lan;
   localparam int unsigned DIE_RECOVERY = 1;
   localparam int unsigned DIE_DESKEW = 2;
 
-  // A lane stuck at zero with its valid high, or silent with its valid low
-  task automatic kill_lane(int dir, int unsigned lane, logic silent_lane);
-    if (silent_lane) begin
-      silent[dir][lane] = 1'b1;
-    end else begin
-      stuck_word[dir][lane] = '0;
-      stuck[dir][lane] = 1'b1;
-    end
+  localparam int unsigned KILL_ZERO = 0;
+  localparam int unsigned KILL_SILENT = 1;
+  localparam int unsigned KILL_CONFIG = 2;
+
+  // CONFIG part a lane killed by KILL_CONFIG sticks at
+  int unsigned kill_part;
+
+  // A lane stuck at zero with its valid high, silent with its valid low, or
+  // stuck at a good CONFIG word of part kill_part with random data
+  task automatic kill_lane(int dir, int unsigned lane, int unsigned mode);
+    logic [23:0] body;
+    case (mode)
+      KILL_SILENT: silent[dir][lane] = 1'b1;
+      KILL_CONFIG: begin
+        body = {5'b11000, 3'(kill_part), 16'($urandom)};
+        stuck_word[dir][lane] = {body, ref_crc8(body)};
+        stuck[dir][lane] = 1'b1;
+        watch_start(1 - dir, reversed[dir] ? LANES - 1 - lane : lane, stuck_word[dir][lane]);
+      end
+      default: begin
+        stuck_word[dir][lane] = '0;
+        stuck[dir][lane] = 1'b1;
+      end
+    endcase
     faulted[dir][lane] = 1'b1;
   endtask
 
@@ -1713,7 +1952,7 @@ module tb_lan;
   // Kill a lane a few cycles after the receiver has locked it in the given
   // state, while the receiver still waits for its lane set to hold
   task automatic kill_after_lock(int dir, int unsigned lane, ura_link_state_e state,
-                                 logic silent_lane);
+                                 int unsigned mode);
     int unsigned rx_lane;
     int unsigned waited;
     rx_lane = reversed[dir] ? LANES - 1 - lane : lane;
@@ -1726,13 +1965,16 @@ module tb_lan;
     if (waited >= RECOVERY_LIMIT) fail("lane to kill never locked");
     wait_cycles($urandom_range(20));
     if (receiver_locked(1 - dir)) fail("lock wait over before the lane was killed");
-    kill_lane(dir, lane, silent_lane);
+    kill_lane(dir, lane, mode);
   endtask
 
   // Kill a lane of the direction whose transmitter sends deskew words first,
   // so that no deskew word of it reaches the receiver, which then enters
-  // DESKEW with the lane in its set. The lane must leave the set there.
-  task automatic kill_in_deskew(int unsigned lane, logic silent_lane);
+  // DESKEW with the lane in its set. The lane must leave the set there. A
+  // lane stuck at a CONFIG word must unlock on the 8th word that does not
+  // follow, which is its 9th word at part 0, because the first one follows
+  // the training words.
+  task automatic kill_in_deskew(int unsigned lane, int unsigned mode);
     int dir;
     int unsigned rx_lane;
     int unsigned waited;
@@ -1744,7 +1986,7 @@ module tb_lan;
     end
     if (waited >= LINK_UP_LIMIT) fail("no deskew words sent");
     dir = (tx_data[0][0][31:24] == 8'h96) ? 0 : 1;
-    kill_lane(dir, lane, silent_lane);
+    kill_lane(dir, lane, mode);
     rx_lane = reversed[dir] ? LANES - 1 - lane : lane;
     waited  = 0;
     while (status[1-dir].rx_locked_lanes[rx_lane] && waited < LINK_UP_LIMIT) begin
@@ -1754,6 +1996,18 @@ module tb_lan;
     if (status[1-dir].state != URA_LINK_DESKEW) begin
       fail($sformatf("killed lane unlocked in state %0d, not in DESKEW", status[1-dir].state));
     end
+    if (mode == KILL_CONFIG) begin
+      int unsigned limit;
+      limit = ura_lan_pkg::URA_LAN_BAD_LIMIT + ((kill_part == 0) ? 1 : 0);
+      wait_cycles(2);
+      if (watch_locked[1-dir]) fail("lane stuck at a CONFIG word not seen to unlock");
+      if (watch_unlock_hits[1-dir] != limit || watch_unlock_state[1-dir] != URA_LINK_DESKEW) begin
+        fail($sformatf("lane stuck at CONFIG part %0d unlocked after %0d of its words in state %0d",
+                       kill_part, watch_unlock_hits[1-dir], watch_unlock_state[1-dir]));
+      end
+      if (status[1-dir].rx_good_lanes[rx_lane]) fail("lane stuck at a CONFIG word still in the set");
+      checks += 2;
+    end
     checks++;
   endtask
 
@@ -1761,13 +2015,13 @@ module tb_lan;
   // RECOVERY, or in DESKEW before the lanes are aligned. The lane must leave
   // the set and the link must come up on the others, repaired on a spare,
   // with no DOWN and no training timeout.
-  task automatic lane_death_run(int unsigned phase, logic silent_lane);
+  task automatic lane_death_run(int unsigned phase, int unsigned mode, int unsigned fixed_rate = 0);
     int unsigned lane;
     int unsigned recovery_before[SIDES];
     int unsigned down_before[SIDES];
     int unsigned timeouts_before[SIDES];
     int unsigned new_rate;
-    new_rate = silent_lane ? 1 << $urandom_range(3) : 1;
+    new_rate = (fixed_rate != 0) ? fixed_rate : (mode == KILL_SILENT) ? 1 << $urandom_range(3) : 1;
     lane = $urandom_range(LANES - 1);
     for (int side = 0; side < SIDES; side++) begin
       cfg[side].spare_mask = 2'b11;
@@ -1782,7 +2036,7 @@ module tb_lan;
       start_recovery_run(new_rate, 1'($urandom), 1'($urandom), 10'd32, 2'b11, 2'b11);
       snapshot(recovery_before, down_before);
       pulse_link_up(requester);
-      kill_after_lock(dir, lane, URA_LINK_RECOVERY, silent_lane);
+      kill_after_lock(dir, lane, URA_LINK_RECOVERY, mode);
       await_recovery(recovery_before, down_before);
       check_lanes();
       carry_traffic(40);
@@ -1795,9 +2049,9 @@ module tb_lan;
       fork
         bring_up(1'b1);
         if (phase == DIE_TRAIN) begin
-          kill_after_lock($urandom_range(1), lane, URA_LINK_TRAIN, silent_lane);
+          kill_after_lock($urandom_range(1), lane, URA_LINK_TRAIN, mode);
         end else begin
-          kill_in_deskew(lane, silent_lane);
+          kill_in_deskew(lane, mode);
         end
       join
       for (int side = 0; side < SIDES; side++) begin
@@ -1816,11 +2070,15 @@ module tb_lan;
   // The lane that carries a receiver's logical lane 0 dies as the receiver
   // enters CONFIG. The CONFIG record must still arrive on the other lanes, the
   // link must come up, and the marker checks must then repair the lane
-  // through RECOVERY, with no DOWN and no training timeout.
-  task automatic config_death_run(logic silent_lane);
+  // through RECOVERY, with no DOWN and no training timeout. With KILL_CONFIG
+  // the lowest read lane instead freezes at the first CONFIG word of the
+  // part on it, and records must still be taken, from the other lanes, once
+  // it has repeated the word.
+  task automatic config_death_run(int unsigned mode, int unsigned part = 0);
     int dir;
     int unsigned lane;
     int unsigned waited;
+    logic [LANES-1:0] used;
     int unsigned recovery_before[SIDES];
     int unsigned down_before[SIDES];
     int unsigned timeouts_before[SIDES];
@@ -1837,6 +2095,16 @@ module tb_lan;
     lenient = 1'b1;
     allow_marker_errors(1'b1);
     wait_cycles(PIPE_DEPTH + 2);
+    used = in_use_lanes(dir);
+    if (mode == KILL_CONFIG) begin
+      lane = reversed[dir] ? LANES - 1 : 0;
+      trap_kind[dir] = TRAP_CONFIG;
+      trap_part[dir] = part;
+      trap_lane[dir] = lane;
+      trap_skip[dir] = 0;
+      trap_stick[dir] = 1'b1;
+      trap_hit[dir] = 1'b0;
+    end
     fork
       bring_up(1'b0);
       begin
@@ -1845,24 +2113,44 @@ module tb_lan;
           @(posedge clk);
           waited++;
         end
-        lane = status[1-dir].rx_word_lane[0];
-        if (reversed[dir]) lane = LANES - 1 - lane;
-        // The records of this CONFIG offer the lane, so the monitor learns of
-        // the fault only once the last of them has left. A silent lane runs
-        // dry and asks for a recovery as soon as the receiver is ACTIVE,
-        // which can be before its peer is.
-        if (silent_lane) begin
-          silent[dir][lane] = 1'b1;
+        if (mode == KILL_CONFIG) begin
+          if (status[1-dir].rx_good_lanes[0] != 1'b1) fail("receive lane 0 not read in CONFIG");
         end else begin
-          stuck_word[dir][lane] = '0;
-          stuck[dir][lane] = 1'b1;
+          lane = status[1-dir].rx_word_lane[0];
+          if (reversed[dir]) lane = LANES - 1 - lane;
+          // The records of this CONFIG offer the lane, so the monitor learns of
+          // the fault only once the last of them has left. A silent lane runs
+          // dry and asks for a recovery as soon as the receiver is ACTIVE,
+          // which can be before its peer is.
+          if (mode == KILL_SILENT) begin
+            silent[dir][lane] = 1'b1;
+          end else begin
+            stuck_word[dir][lane] = '0;
+            stuck[dir][lane] = 1'b1;
+          end
         end
         while (status[1-dir].state == URA_LINK_CONFIG) @(posedge clk);
         wait_cycles(8);
         faulted[dir][lane] = 1'b1;
       end
     join
-    await_recovery(recovery_before, down_before);
+    if (mode == KILL_CONFIG) begin
+      if (!trap_hit[dir] || !watch_repeat[1-dir]) begin
+        fail($sformatf("CONFIG part %0d never repeated on receive lane 0", part));
+      end
+      if (watch_records[1-dir] == 0) begin
+        fail($sformatf("no CONFIG record taken with receive lane 0 frozen at part %0d", part));
+      end
+      checks += 2;
+    end
+    // On a reversed channel receive lane 0 carries a spare, which is only
+    // dropped from the good set
+    if (used[lane]) begin
+      await_recovery(recovery_before, down_before);
+    end else begin
+      wait_cycles(4 * (mon_interval + 2) * rate + 100);
+      if (!(link_active[0] && link_active[1])) fail("a frozen spare took the link down");
+    end
     check_lanes();
     carry_traffic(40);
     for (int side = 0; side < SIDES; side++) begin
@@ -1967,6 +2255,9 @@ module tb_lan;
     endcase
   endfunction
 
+  localparam int unsigned FROZEN_PARTS[3] = '{0, 3, 7};
+  localparam int unsigned DAMAGED_PARTS[3] = '{3, 7, 0};
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1979,6 +2270,7 @@ module tb_lan;
     lenient = 1'b0;
     up_offset_max = 40;
     noisy_data = 1'b0;
+    first_pass_check = 1'b0;
     flit_mode = 0;
     idle_mode = 1'b0;
     record_percent = 0;
@@ -2043,6 +2335,9 @@ module tb_lan;
       trap_lane[side] = 0;
       trap_skip[side] = 0;
       trap_hit[side] = 1'b0;
+      trap_stick[side] = 1'b0;
+      watch_lane[side] = -1;
+      config_passes[side] = 0;
       mon_fec[side] = URA_FEC_NONE;
       mon_loaded_e[side] = '0;
       mon_record_e[side] = '0;
@@ -2223,13 +2518,13 @@ module tb_lan;
     for (int phase = DIE_TRAIN; phase <= DIE_DESKEW; phase++) begin
       for (int mode = 0; mode < 2; mode++) begin
         step_name = $sformatf("lane_death_run %0d %0d", phase, mode);
-        lane_death_run(phase, 1'(mode));
+        lane_death_run(phase, mode);
       end
     end
 
     for (int mode = 0; mode < 2; mode++) begin
       step_name = $sformatf("config_death_run %0d", mode);
-      config_death_run(1'(mode));
+      config_death_run(mode);
     end
     step_name = "noisy_recovery_run";
     noisy_recovery_run();
@@ -2240,6 +2535,27 @@ module tb_lan;
     for (int side = 0; side < SIDES; side++) begin
       step_name = $sformatf("forged_lock_run %0d", side);
       forged_lock_run(side);
+    end
+
+    // A locked lane stuck at a good CONFIG word in DESKEW, at full rate and at
+    // a beat every 4 cycles, at a part other than 0 and at part 0
+    for (int run = 0; run < 4; run++) begin
+      kill_part = (run < 2) ? $urandom_range(7, 1) : 0;
+      step_name = $sformatf("lane_death_run config part %0d", kill_part);
+      lane_death_run(DIE_DESKEW, KILL_CONFIG, (run % 2 == 0) ? 1 : 4);
+    end
+
+    // The lowest read lane frozen at one CONFIG word while the records pass
+    for (int index = 0; index < 3; index++) begin
+      step_name = $sformatf("config_death_run config part %0d", FROZEN_PARTS[index]);
+      config_death_run(KILL_CONFIG, FROZEN_PARTS[index]);
+    end
+
+    // One damaged CONFIG word costs only itself: a middle part, part 7 before
+    // the wrap and part 0 at the start of the record
+    for (int index = 0; index < 3; index++) begin
+      step_name = $sformatf("bring_up_error config follow part %0d", DAMAGED_PARTS[index]);
+      bring_up_error(TRAP_CONFIG, DAMAGED_PARTS[index], 1'b1);
     end
 
     $display(
