@@ -423,9 +423,9 @@ module ura_lan_rx_lane_checker
   assign word_good = ura_lan_crc_ok(lane_word_r1);
   assign config_good = word_good && (config_word.tag == URA_LAN_TAG_CONFIG);
 
-  // CONFIG part order. The lane tracks it ahead of its input register, so we
-  // take a lock clear one cycle late, as the lane's clear then first applies
-  // to the word in that register.
+  // CONFIG part order, on every valid word of the lane. A lock clear does not
+  // restart it. We take a lock clear one cycle late for the repeat checks
+  // below, as it first applies to the word in the input register.
   logic clear_q;
   logic after_config_q;
   logic [URA_LAN_PART_BITS-1:0] last_part_q;
@@ -445,10 +445,6 @@ module ura_lan_rx_lane_checker
       after_config_q <= 1'b0;
       last_part_q <= '0;
       damaged_q <= '0;
-    end else if (clear_q) begin
-      after_config_q <= 1'b0;
-      last_part_q <= '0;
-      damaged_q <= '0;
     end else if (lane_valid_r1 && !word_good) begin
       damaged_q <= damaged_q + 1'b1;
     end else if (lane_valid_r1) begin
@@ -458,9 +454,11 @@ module ura_lan_rx_lane_checker
     end
   end
 
-  // Every damaged word since the last good one stands for one part
-  assign part_due = after_config_q ? last_part_q + damaged_q + 1'b1 : '0;
-  assign config_follows = config_good && (config_word.part == part_due);
+  // Every damaged word since the last good one stands for one part, and part
+  // 0 may start a record until the first CONFIG word after another good word
+  assign part_due = after_config_q ? last_part_q + damaged_q + 1'b1 : damaged_q;
+  assign config_follows = config_good && ((config_word.part == part_due) ||
+      (!after_config_q && (config_word.part == '0)));
 
   assign train_live = word_good && ((word.tag == URA_LAN_TAG_TRAIN) ||
       (word.tag == URA_LAN_TAG_DESKEW)) && (word.lane == lane_q) && (word.count == expect_q);
