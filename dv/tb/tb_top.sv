@@ -1190,6 +1190,7 @@ module tb_top #(
 
   `include "tests_basic.svh"
   `include "tests_lanes.svh"
+  `include "tests_config.svh"
   `include "tests_traffic.svh"
   `include "tests_stress.svh"
 
@@ -1215,6 +1216,7 @@ module tb_top #(
     // A group's setup may bring the link up itself by setting custom_link_up
     if (basic_has(test_name)) basic_setup(test_name);
     else if (lanes_has(test_name)) lanes_setup(test_name);
+    else if (config_has(test_name)) config_setup(test_name);
     else if (traffic_has(test_name)) traffic_setup(test_name);
     else if (stress_has(test_name)) stress_setup(test_name);
     else tb_fail($sformatf("unknown test %s", test_name));
