@@ -20,7 +20,7 @@ localparam int CFG_HEALTH_PERIODS = 4;
 typedef struct {
   int lanes;
   logic [1:0] spares;
-  int rate;
+  int rate[SIDES];
   int ready[SIDES];
   int lane[SIDES];
   int part[SIDES];
@@ -150,7 +150,7 @@ function automatic void cfg_draw_rounds();
     dir = int'($urandom_range(0, 1));
     r.lanes = URA_NUM_LANES;
     r.spares = 2'b11;
-    r.rate = 1;
+    r.rate = '{1, 1};
     r.ready = '{100, 100};
     r.lane = '{-1, -1};
     r.part = '{0, 0};
@@ -162,11 +162,11 @@ function automatic void cfg_draw_rounds();
     r.early_lanes = '{0, 0};
     r.early_dead = 0;
     case (round)
-      // Lowest read lane at part 0, reduced rate with ready thinned
+      // Lowest read lane at part 0, reduced rates with ready thinned
       0: begin
         r.lane[dir] = 0;
         r.part[dir] = 0;
-        r.rate = ($urandom_range(0, 1) == 0) ? 2 : 4;
+        r.rate = '{2 << int'($urandom_range(0, 1)), 2 << int'($urandom_range(0, 1))};
         r.ready = '{int'($urandom_range(50, 90)), int'($urandom_range(50, 90))};
       end
 
@@ -242,8 +242,9 @@ function automatic string cfg_label(int round);
     text = {text, $sformatf(" %s from the start,", kind)};
   end
   if (r.reversed) text = {text, " lanes reversed,"};
-  text = {text, $sformatf(" %0d lanes asked, SPARE_MASK %0d, a beat every %0d cycles", r.lanes,
-                          r.spares, r.rate)};
+  text = {text, $sformatf(" %0d lanes asked, SPARE_MASK %0d", r.lanes, r.spares)};
+  if (r.rate[0] == 1 && r.rate[1] == 1) text = {text, ", full rate"};
+  else text = {text, $sformatf(", a beat every %0d and %0d cycles", r.rate[0], r.rate[1])};
   if (r.ready[0] < 100 || r.ready[1] < 100) begin
     text = {text, $sformatf(" with ready at %0d%% and %0d%%", r.ready[0], r.ready[1])};
   end
@@ -356,15 +357,15 @@ task automatic cfg_round(int round);
   cfg_round_t r;
   string label;
   longint unsigned start, exits[SIDES], locks[SIDES];
-  int early[$], width, lane_of[URA_NUM_LANES];
+  int early[$], width, lane_of[URA_NUM_LANES], slowest;
   bit recover;
   r = cfg_rounds[round];
   label = cfg_label(round);
   start = cycle;
   $display("cycle %0d: %s", cycle, label);
 
-  channel_ab.rate_divider = r.rate;
-  channel_ba.rate_divider = r.rate;
+  channel_ab.rate_divider = r.rate[0];
+  channel_ba.rate_divider = r.rate[1];
   channel_ab.ready_percent = r.ready[0];
   channel_ba.ready_percent = r.ready[1];
   set_reversed(r.reversed, r.reversed);
@@ -440,7 +441,8 @@ task automatic cfg_round(int round);
   if (recover) begin
     cfg_wait_recovery(label, exits, locks);
   end else if (!r.damage) begin
-    repeat (CFG_HEALTH_PERIODS * (CFG_MARKER_INTERVAL + 1) * r.rate) @(posedge clk);
+    slowest = (r.rate[0] > r.rate[1]) ? r.rate[0] : r.rate[1];
+    repeat (CFG_HEALTH_PERIODS * (CFG_MARKER_INTERVAL + 1) * slowest) @(posedge clk);
   end
   check_lanes_status(label);
 
