@@ -15,6 +15,8 @@ localparam int CFG_STUCK_BEATS = 2;
 // Marker periods to wait for a lane out of use to be marked failed
 localparam int CFG_HEALTH_PERIODS = 4;
 
+localparam int CFG_PARTS = 8;
+
 // Settings of one round. lane and part are per direction (the transmitting
 // side), with lane -1 for a clean direction.
 typedef struct {
@@ -27,6 +29,7 @@ typedef struct {
   bit damage;
   int flip;
   bit reversed;
+  bit pick;
   int early_dir;
   int early_count;
   int early_lanes[2];
@@ -42,6 +45,8 @@ longint unsigned cfg_end_at[SIDES];
 
 // Stimulus of each direction: when it was set, the word, the cycles of the
 // first stuck beats and the record's own word of the stuck part
+bit cfg_pick = 0;
+int cfg_pick_dir;
 int cfg_lane[SIDES] = '{-1, -1};
 int cfg_part[SIDES];
 bit cfg_damage[SIDES];
@@ -78,14 +83,14 @@ function automatic void cfg_watch_tx(int side,
 endfunction
 
 // The receiving side is in CONFIG once its own transmitter sends CONFIG words.
-// A stuck word is set on the next CONFIG word with its part, and applies from
-// the beat after, so the lane carries the real word once and then repeats it.
-// Part 7 is all reserved bits, so its word is known before it is sent, and we
-// set it on part 0 instead so the lane never carries a whole record.
+// The word of the stuck part is taken as it goes by in the first record pass,
+// and the lane repeats it from the beat after the first CONFIG beat that has
+// both the word and the receiver in CONFIG. Part 7 is all reserved bits, so
+// its word is known before it is sent.
 function automatic void cfg_stimulus(int dir,
                                      logic [URA_NUM_PHY_LANES-1:0][URA_LANE_BITS-1:0] words);
-  int lane, trigger;
-  logic [URA_LANE_BITS-1:0] word, stuck;
+  int lane;
+  logic [URA_LANE_BITS-1:0] word;
   lane = cfg_lane[dir];
   if (lane < 0) return;
   word = words[lane];
@@ -100,7 +105,13 @@ function automatic void cfg_stimulus(int dir,
     return;
   end
 
-  if (cfg_good(word)) cfg_words_before[dir]++;
+  if (cfg_good(word)) begin
+    cfg_words_before[dir]++;
+    if (cfg_word[dir] == '0 && int'(word[26:24]) == cfg_part[dir]) begin
+      cfg_word[dir] = word;
+      cfg_record_word[dir] = word;
+    end
+  end
   if (cfg_begin_at[1-dir] == 0) return;
 
   // One bit of the next CONFIG word with the part
@@ -116,26 +127,38 @@ function automatic void cfg_stimulus(int dir,
     return;
   end
 
-  trigger = (cfg_part[dir] == 7) ? 0 : cfg_part[dir];
-  if (!cfg_good(word) || int'(word[26:24]) != trigger) return;
-  stuck = (cfg_part[dir] == 7) ? cfg_part_word(7, 16'h0) : word;
-  if (dir == 0) channel_ab.fail_lane(lane, 0, stuck, 0);
-  else channel_ba.fail_lane(lane, 0, stuck, 0);
-  cfg_word[dir] = stuck;
+  if (!cfg_good(word) || cfg_word[dir] == '0) return;
+  if (dir == 0) channel_ab.fail_lane(lane, 0, cfg_word[dir], 0);
+  else channel_ba.fail_lane(lane, 0, cfg_word[dir], 0);
   cfg_armed_at[dir] = cycle;
-  if (cfg_part[dir] != 7) cfg_record_word[dir] = word;
+endfunction
+
+// At reduced rates one side can reach CONFIG a whole record pass after the
+// other, and it may then hold the record before a stuck word reaches it. We
+// keep the stuck lane of the direction toward the side that sends CONFIG
+// words first, so the word is stuck in the first pass, and the seeded one
+// when both start in the same beat.
+function automatic void cfg_choose();
+  int receiver;
+  if (!cfg_pick || (cfg_begin_at[0] == 0 && cfg_begin_at[1] == 0)) return;
+  if (cfg_begin_at[0] != 0 && cfg_begin_at[1] != 0) receiver = 1 - cfg_pick_dir;
+  else receiver = (cfg_begin_at[0] != 0) ? 0 : 1;
+  cfg_lane[receiver] = -1;
+  cfg_pick = 0;
 endfunction
 
 always @(posedge clk) begin
   if (cfg_watch) begin
     if (phy_tx_ready_a) cfg_watch_tx(0, phy_tx_data_a);
     if (phy_tx_ready_b) cfg_watch_tx(1, phy_tx_data_b);
+    cfg_choose();
     if (phy_tx_ready_a) cfg_stimulus(0, phy_tx_data_a);
     if (phy_tx_ready_b) cfg_stimulus(1, phy_tx_data_b);
   end
 end
 
 function automatic void cfg_disarm();
+  cfg_pick = 0;
   cfg_lane = '{-1, -1};
   channel_ab.word_aim_lane = -1;
   channel_ba.word_aim_lane = -1;
@@ -157,15 +180,18 @@ function automatic void cfg_draw_rounds();
     r.damage = 0;
     r.flip = 0;
     r.reversed = 0;
+    r.pick = 0;
     r.early_dir = dir;
     r.early_count = 0;
     r.early_lanes = '{0, 0};
     r.early_dead = 0;
     case (round)
-      // Lowest read lane at part 0, reduced rates with ready thinned
+      // Lowest read lane at part 0, reduced rates with ready thinned. The
+      // direction is picked as the link comes up (see cfg_choose).
       0: begin
-        r.lane[dir] = 0;
-        r.part[dir] = 0;
+        r.pick = 1;
+        r.lane = '{0, 0};
+        r.part = '{0, 0};
         r.rate = '{2 << int'($urandom_range(0, 1)), 2 << int'($urandom_range(0, 1))};
         r.ready = '{int'($urandom_range(50, 90)), int'($urandom_range(50, 90))};
       end
@@ -231,6 +257,11 @@ function automatic string cfg_label(int round);
   text = $sformatf("round %0d:", round);
   for (int dir = 0; dir < SIDES; dir++) begin
     if (r.lane[dir] < 0) continue;
+    if (r.pick) begin
+      text = {text, $sformatf(" lane %0d stuck at part %0d toward the side first in CONFIG,",
+                              r.lane[dir], r.part[dir])};
+      break;
+    end
     text = {text, $sformatf(" %s->%s lane %0d %s part %0d,", side_name(dir), side_name(1 - dir),
                             r.lane[dir], r.damage ? $sformatf("bit %0d flipped in", r.flip) :
                             "stuck at", r.part[dir])};
@@ -254,7 +285,7 @@ endfunction
 // The stuck word or the damaged word went out on the intended lane and part
 // while the receiving side was in CONFIG, and early enough to reach it there
 function automatic void cfg_check_stimulus(string label, int dir);
-  int lane, rx, beats;
+  int lane, rx, beats, limit;
   logic [URA_LANE_BITS-1:0] word;
   bit stuck;
   longint unsigned failed;
@@ -296,6 +327,12 @@ function automatic void cfg_check_stimulus(string label, int dir);
     tb_fail($sformatf("stimulus: %s: lane %0d stuck %0d at %08x from cycle %0d, expected the CONFIG word %08x with part %0d after cycle %0d",
                       label, lane, stuck, word, failed, cfg_word[dir], cfg_part[dir],
                       cfg_armed_at[dir]));
+  end
+  // Real parts 0 to 7 in a row, or 0 to 6 and then a stuck 7, make a whole record
+  limit = (cfg_part[dir] == CFG_PARTS - 1) ? CFG_PARTS - 2 : CFG_PARTS - 1;
+  if (cfg_words_before[dir] > limit) begin
+    tb_fail($sformatf("stimulus: %s: lane %0d stuck at part %0d after %0d good CONFIG words, so it carried a whole record pass",
+                      label, lane, cfg_part[dir], cfg_words_before[dir]));
   end
   if (cfg_record_word[dir] != word) begin
     tb_fail($sformatf("stimulus: %s: side %s sent %08x as CONFIG part %0d, the lane is stuck at %08x",
@@ -385,13 +422,15 @@ task automatic cfg_round(int round);
   monitor_ba.exits_allowed = recover;
 
   // Stimulus and watch
+  cfg_pick = r.pick;
+  cfg_pick_dir = r.early_dir;
   for (int dir = 0; dir < SIDES; dir++) begin
     cfg_lane[dir] = r.lane[dir];
     cfg_part[dir] = r.part[dir];
     cfg_damage[dir] = r.damage;
     cfg_flip[dir] = r.flip;
     cfg_armed_at[dir] = 0;
-    cfg_word[dir] = '0;
+    cfg_word[dir] = (r.part[dir] == CFG_PARTS - 1) ? cfg_part_word(CFG_PARTS - 1, 16'h0) : '0;
     cfg_record_word[dir] = '0;
     cfg_words_before[dir] = 0;
     cfg_stuck_beats[dir].delete();
