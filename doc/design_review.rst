@@ -11,8 +11,8 @@ and first layout work added rows 30 to 38. An audit of the documents against
 the RTL before release added rows 39 to 41, and the first whole-design
 timing run of that RTL added row 42. Row 43 came from a top-level test that
 forges locked training words in stream payload, row 44 from the second
-``ura_rty`` layout, and rows 45 to 49 from lane faults and slow lanes while
-the link trains.
+``ura_rty`` layout, rows 45 to 49 from lane faults and slow lanes while the
+link trains, and row 50 from a lane stuck at a CONFIG word.
 
 .. list-table::
    :header-rows: 1
@@ -508,8 +508,9 @@ the link trains.
      - high
      - From lock until DESKEW ends each receive lane checks every valid
        word for the training or deskew tag, CRC-8, its lane number and the
-       next beat count (or a CONFIG word). It unlocks after 8 such words in
-       a row fail, or after 16 cycles of the lane set with no word from it.
+       next beat count (or a CONFIG word that follows, row 50). It unlocks
+       after 8 such words in a row fail, or after 16 cycles of the lane set
+       with no word from it.
        The lock wait then restarts without the lane. In DESKEW the lane
        leaves the set and the map is rebuilt, and alignment starts again if
        it was not complete, or the side goes DOWN with a notice below 4
@@ -547,7 +548,7 @@ the link trains.
      - The lane watch of row 45 runs until DESKEW ends, and a lane dropped
        after alignment leaves the others aligned. The aligned bit is taken
        from any good lane and each CONFIG part from the lowest good lane
-       with the CONFIG tag and a good CRC-8. A lane that dies in CONFIG is
+       whose CONFIG word follows (row 50). A lane that dies in CONFIG is
        repaired from ACTIVE by the lane health checks.
      - lanes unit testbench (the lane of logical lane 0 stuck at zero and
        silent from CONFIG entry); ``lane_dies_deskew``
@@ -575,3 +576,21 @@ the link trains.
        ACTIVE, but that is a new cause of DOWN with its own analysis. The
        lanes notes list it under Not built yet.
      - none
+   * - 50
+     - With 18 lanes, ``MARKER_INTERVAL`` 32, ``SPARE_MASK`` 3 and FEC on,
+       the peer lane on our receive lane 0 stuck at the CONFIG word it
+       carried while both sides were in CONFIG (part 4, 0xC44040BA). Every
+       beat offered that part from the lowest lane with a good CONFIG word,
+       the record never assembled, and the side went DOWN at the training
+       timeout, after a recovery with its outstanding AXI transfers answered
+       SLVERR. A lane stuck at a CONFIG word in DESKEW also stayed locked.
+     - high
+     - Each receive lane follows the CONFIG parts on its own word stream,
+       counting on over damaged words, and only a CONFIG word that follows
+       is live in the lane watch or read for the record and the peer's
+       aligned bit. A stuck lane is passed over in CONFIG and failed by the
+       marker checks in ACTIVE, and one damaged word costs only itself.
+     - ``config_stuck_bringup``, ``config_stuck_recovery``,
+       ``config_stuck_deskew``, ``config_stuck_variants``; lanes unit
+       testbench (stuck CONFIG lanes in DESKEW and CONFIG, damaged CONFIG
+       words); ``ura_lan_rx_lane_checker`` CONFIG follow model

@@ -439,10 +439,15 @@ The testbench checks the following.
 * The lane that carries logical lane 0 stuck at zero and silent from the moment the receiver enters CONFIG, with the link reaching ACTIVE on the CONFIG words of the other lanes and the marker checks then repairing the lane through RECOVERY, with no DOWN and no training timeout.
 * A lane stuck at zero and a silent lane, each killed after it locked in the lock wait of TRAIN, in the lock wait of RECOVERY (with traffic both ways) and in DESKEW before alignment (before any of its deskew words got through), each reaching ACTIVE on the other 17 lanes, 16 wide with a spare, with no DOWN and no training timeout.
 * A lane with one bad word in 4 at 0.256 Gb/s, kept over a recovery requested by firmware at the reset marker interval, which must stay in the set.
+* A locked lane stuck at a good CONFIG word in DESKEW, at full rate and at a beat every 4 cycles, at part 0 and at another part, which must unlock on its 8th word that does not follow and leave the set.
+* The lowest read lane frozen at the first word of part 0, 3 or 7 while the records pass, with the receiver still taking records from the other lanes.
+* One damaged CONFIG word at part 3, at part 7 before the wrap and at part 0 at the start of the record, with the lane staying in the set and the next two CONFIG words on it read.
+* In every bring-up, the first record taken from the first 8 CONFIG beats, starting at part 0 right after the deskew words.
 * At 0.512 Gb/s with receive lane l skewed by l mod 4 cycles and no spare enabled, a lane whose first 40 training words are damaged, which must still join the set for a 16-lane link.
 * At the same rate and skew, flits with training words and the locked bit on lanes 1 to 3 and beat counts one apart reaching a side that asked for a recovery right after its peer's marker beat, from either side, with the recovery completing and no side going DOWN.
 
 Assertions in ``ura_lan_checker`` cover the lock watch of every receive lane (it unlocks exactly when the checker's own count of bad words or of quiet ticks reaches its limit), the DESKEW lane set (it never grows and holds only locked lanes) and the receive lane map against the use mask and width it was built from once the DESKEW rebuild is over, the legal state transitions, ``lan_all_down`` staying low in RECOVERY, the restart pulse, the flit and hold register handshake (ready exactly when ACTIVE with the hold register empty, a flit taken in the cycle of the peer E pulse, every flit but an idle NULL kept after it is taken, flits kept only into RECOVERY), marker beat positions, zero words on lanes out of use, the transmit width and deskew FIFO overflow.
+The lane checker keeps its own model of the CONFIG part order, against which it checks the follow bit of every word, at the deskew FIFO head and in the record, and that a CONFIG word repeating the one before it is never live.
 The testbench was last run on seeds 1 and 2, both passing.
 At the top level, ``notice_lookalike_payload`` streams packets whose chunks put training words on lanes 1 to 3 and notice words on lanes 4 to 12 of a 16-lane link with FEC on, in both directions, while each side in turn asks for a recovery, at 2.048, 1.024 and 0.512 Gb/s, and checks that the link recovers every time without going DOWN.
 At the top level the lane tests of the verification notes fail, repair, degrade and reverse lanes under traffic.

@@ -20,9 +20,9 @@ The first copies the working tree's ``rtl/`` into a scratch folder and
 synthesizes that copy, so edits made during the run cannot mix two versions of
 a file into one netlist. The second takes the RTL of a commit instead, which is
 what we use when the working tree is in the middle of an edit. The run on
-``fc66d45`` took 42 minutes on a machine at a load of about 9, of which the
-Yosys step took 35 on one core with at most 3.2 GB, and earlier runs have
-taken up to 86. The third
+``57fb064`` took 89 minutes on a machine at a load of 5 to 15, of which the
+Yosys step took 74 on one core (ABC 47 of them) with at most 3.2 GB, and the
+run on ``fc66d45`` took 42. The third
 synthesizes one unit on its own, read from ``rtl/common/common.f`` and the
 unit's own file list, with the same configuration and constraints. Every port
 of the unit then gets the 30% input or output delay, which is stricter than the
@@ -1236,20 +1236,22 @@ netlists at once. ``read_single`` is the only test that ran on any netlist.
 What was not run
 ----------------
 
-The whole design was last synthesized by ``make synth RTL_REV=HEAD`` on
-``fc66d45``, which is the RTL of ``71a9525`` with the lock watch and lane map
-rebuild of the lanes receiver added. It has 745,449 cells, 53,610 flops and
-33 macros, and after repair buffering no path fails. The worst is +0.936 ns
-from ``s_axis_tkeep`` into the stream input FIFOs (26 levels), then
-``m_axis_tready`` into the stream output at +2.013 ns. As buffered,
-``ura_ports`` is at +0.936 ns, ``ura_vc`` +6.772, ``ura_fmt`` +6.139,
+The whole design was last synthesized by ``make synth`` on ``57fb064``,
+which is the RTL of ``71a9525`` with the lock watch, lane map rebuild and
+CONFIG part tracker of the lanes receiver added. It has 745,452 cells, 53,863
+flops and 33 macros, and after repair buffering no path fails. The worst is
++0.919 ns from ``s_axis_tkeep`` into the stream input FIFOs (25 levels), then
+``m_axis_tready`` into the stream output at +2.813 ns. As buffered,
+``ura_ports`` is at +0.919 ns, ``ura_vc`` +6.772, ``ura_fmt`` +6.173,
 ``ura_prs`` +4.820, ``ura_itg`` +5.642, ``ura_rty`` +6.788, ``ura_lan``
-+4.918 and the output ports +4.602. The worst data hold slack at the fast
-corner is +0.065 ns (a lanes receive flop), so the SRAM pins do not fail hold
++4.729 and the output ports +4.267. The new inputs of the CONFIG part tracker
+have +6.550 ns from ``phy_rx_data``. The worst data hold slack at the fast
+corner is +0.065 ns (a flop of the subordinate read tracker), so the SRAM pins do not fail hold
 before layout. The ``rst_n`` removal slack is +0.254 ns and its recovery
-slack +2.926 ns. The reset check and ``read_single`` with every unit a
-netlist in both adapters passed on the netlist of ``71a9525`` (739,465 cells)
-and have not run on that of ``fc66d45``.
+slack +2.926 ns. The reset check (``make gls-x``) passed on the netlist of
+``57fb064``, 7,164 checks over 398 cycles with none unknown, in 2 min 39 s.
+``read_single`` with every unit a netlist in both adapters passed on the
+netlist of ``71a9525`` (739,465 cells) and has not run on a later one.
 ``ura_lan_rx_lane`` and ``ura_lan_health`` met every target with the data
 paths and the ``rst_n`` checks read apart (see `Layout results`_).
 ``ura_rty`` missed after two attempts, before the falling-edge launch of the

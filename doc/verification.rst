@@ -760,6 +760,52 @@ every lane out of use carries a zero word after each flit load.
        62 of them, as many as its window of 63 unacknowledged flits allows.
        Before the wait was counted in beats, side B went DOWN in the first
        round of both seeds
+   * - ``config_stuck_bringup``
+     - ``MARKER_INTERVAL`` 32, ``TRAIN_TIMEOUT`` 20,000, 16 lanes, both
+       spares, FEC on, the channel straight or reversed by the seed. In a
+       fresh bring-up, once the receiving side sends CONFIG, the peer lane
+       on its receive lane 0 repeats the CONFIG word it carries (part 1 to
+       6 of the first pass, drawn by the seed) with valid high at every
+       beat. One round toward each side. Both sides must reach ACTIVE with
+       no DOWN and no ``LINK_DOWN`` or ``TRAIN_TIMEOUT`` interrupt, the
+       stuck lane must show marker errors and leave ``LANE_GOOD`` at 16
+       lanes, and traffic must then run clean. The round fails as a
+       stimulus fault unless the stuck word is a good CONFIG word held from
+       the next beat for at least 16 beats
+     - passes on seeds 1 and 2. Before CONFIG parts were read only from
+       lanes whose parts follow, seed 1 went DOWN on the training timeout
+       (stuck part 3)
+   * - ``config_stuck_recovery``
+     - the same stick in CONFIG of a recovery that the peer asks for just
+       after its own marker beat, with reads, writes, stream packets and
+       messages running both ways (43 to 92 AXI transfers outstanding at the
+       request). Every transfer must complete with OKAY and every packet and
+       message arrive once, in order
+     - passes on seeds 1 and 2. Before the mend seed 1 went DOWN on the
+       training timeout, 20,000 cycles after leaving ACTIVE
+   * - ``config_stuck_deskew``
+     - seven damaged deskew words on one lane make the peer align late, and
+       the lane sticks at the peer's first or second CONFIG word while the
+       receiving side is still sending aligned deskew words. The receiving
+       side leaves DESKEW 4 to 5 cycles after the first stuck copy, before 8
+       stuck words can unlock the lane, so the lane is repaired from ACTIVE.
+       The lanes unit testbench checks the drop in DESKEW itself
+     - passes on seeds 1 and 2. Before the mend seed 1 went DOWN on the
+       training timeout (stuck part 0)
+   * - ``config_stuck_variants``
+     - seven bring-ups with a stuck CONFIG word on the first record pass:
+       the lowest read lane at part 0 with each direction at a beat every 2
+       or 4 cycles and ``phy_tx_ready`` at 50 to 90%, the lowest read lane
+       at part 7 with 8 lanes asked for, a middle lane with ``SPARE_MASK``
+       0, a spare in use, both directions at once, one flipped bit in a
+       CONFIG word of the lowest read lane with no stuck lane, and a
+       reversed channel whose lowest read lane is an unused spare. Each
+       round checks ACTIVE with no DOWN, the recovery count (none for the
+       flipped bit and the unused spare), the widths and ``LANE_GOOD``
+       against the lane map rule, then traffic
+     - passes on seeds 1 and 2 at up to 141 us simulated. Before the mend
+       the rounds with the lowest read lane stuck went DOWN on the training
+       timeout
 
 The peer bound in ``peer_down_below_4`` is two marker periods plus 64 cycles
 between the two ``LINK_DOWN`` interrupts. It is looser than the bound the

@@ -161,18 +161,18 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | stream goodput, 1 KB and 4 KB packets, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways, 16 / 8 / 4 lanes | at least 95% of payload capacity | 95.8% to 97.7% / 95.8% to 97.8% / 95.6% to 97.7% over every configuration, default and dense builds | `make test TEST=stream_goodput_16 SEED=1` (`_8`, `_4`) |
 | stream goodput, 64 and 256-byte packets (reported only) | none | from 81.8% (64 bytes) to about 94% (256 bytes) | `make test TEST=stream_goodput_16 SEED=1` |
 | regression, the gate | every test passes or is a listed known issue | 110 runs: 109 passed and `latency_all_kinds` on the sequenced build failed as its listed known issue; every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense (SRAM macro models) and sequenced builds; 409 s wall and 2,529 s CPU with the builds, in a `.ci/run` from a fresh clone with an empty HOME on `fbba69b` | `make test` |
-| regression, every seed on the three full builds | every test passes or is a listed known issue | not run whole on the RTL of this tree. On `71a9525`, before the lanes lock watch and the 4 newest tests: 238 runs, 237 passed and `ber_marker_window` seed 1 hit the old 600 s wall-clock limit on a loaded machine and passed when run again alone. The 14 tests added next passed on seeds 1 and 2 in the default build on their own. The 4 newest tests (`lane_dies_lock_wait`, `lane_dies_deskew`, `late_lane_reduced_rate`, `payload_training_reduced_rate`) passed on seeds 1 and 2 in the default and dense builds on `068d51e`, and the lanes tests of the list passed at their listed seeds in the default build | `make regress` |
+| regression, every seed on the three full builds | every test passes or is a listed known issue | on `76bb45a` (the RTL of this tree, before `config_stuck_variants` was added): 321 runs, 319 passed. `down_in_recovery` seed 2 in the dense build failed (three writes of host B offered while DOWN never complete) and fails the same way on the RTL before the CONFIG part-follow rule, so it is listed as a known issue. `py_check_gf` failed for a missing Python package on this machine and passed when run again with it. `config_stuck_variants` passed on seeds 1 and 2 in the default build on its own | `make regress` |
 | line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.37% of lines and 99.59% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches), the lanes 100% of both; all 28 cover points and their bins hit. Measured in the `.ci/run` on `fbba69b` (89 runs) | `make coverage` |
 | formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 196 s wall and 499 s CPU in the `.ci/run` on `fbba69b`, beside the mutants | `make formal` |
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the `.ci/run` on `fbba69b`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
-| setup slack of the whole design, before placement | no negative slack | on `fc66d45`, the RTL of this tree: 745,449 cells, no failing path after buffering, worst +0.936 ns from `s_axis_tkeep` into the stream input FIFOs (26 levels), every unit at +0.93 ns or more, worst data hold +0.065 ns at the fast corner and `rst_n` removal +0.254 ns. On `71a9525`, before the lanes lock watch: 739,465 cells, worst +0.964 ns, and the SRAM pins no longer fail hold (they were at -0.274 ns before the falling-edge launch) | `make synth` |
+| setup slack of the whole design, before placement | no negative slack | on `57fb064`, the RTL of this tree: 745,452 cells, no failing path after buffering, worst +0.919 ns from `s_axis_tkeep` into the stream input FIFOs (25 levels), every unit at +0.91 ns or more, worst data hold +0.065 ns at the fast corner and `rst_n` removal +0.254 ns. On `71a9525`, before the lanes lock watch: 739,465 cells, worst +0.964 ns, and the SRAM pins no longer fail hold (they were at -0.274 ns before the falling-edge launch) | `make synth` |
 | layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL, before the falling-edge launch of the SRAM inputs. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when it was stopped; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
 | layout, `ura_lan_rx_lane` (one of the 18 receive lanes of `ura_lan`) | every net routed, no DRC, no negative slack at both corners | met on `57fb064` (the lanes RTL with the CONFIG part-follow rule): 2,273 cells, data setup +4.596 ns slow and +5.578 ns fast, data hold +0.480 ns slow and +0.198 ns fast, `rst_n` recovery +9.064 and +10.212 ns and removal +0.723 and +0.272 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_rx_lane` |
 | layout, `ura_lan_tx` | every net routed, no DRC, no negative slack at both corners | not finished: on `e2a42ee`, after global routing 18,713 instances, setup +2.647 ns and hold +0.206 ns with no overflow; stopped in detailed routing at 10,667 violations after the third iteration, when work stopped | `make pnr TOP=ura_lan_tx` |
 | layout, `ura_lan_health` | every net routed, no DRC, no negative slack at both corners | met on `7858bb2` (RTL unchanged since `e2a42ee`): 6,928 cells, data setup +4.505 ns slow and +8.321 ns fast, data hold +0.471 ns slow and +0.196 ns fast, `rst_n` recovery +7.508 and +9.644 ns and removal +0.703 and +0.259 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_health` |
-| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `71a9525` (before the lanes lock watch; not run on the netlist of `fc66d45`), and the check fails as it must without reset (6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
-| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` passes on the `ura_top` netlist of `71a9525` (before the lanes lock watch; not run on the netlist of `fc66d45`), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (23 min 52 s, 3.4 GB). Earlier, each unit netlist alone passed in place of its RTL | `make gls GLS_NETLIST=<ura_top netlist>` |
+| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `57fb064` (the RTL of this tree) and before on that of `71a9525`, and the check fails as it must without reset (6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
+| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` passes on the `ura_top` netlist of `71a9525` (before the lanes lock watch; not run on a later netlist), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (23 min 52 s, 3.4 GB). Earlier, each unit netlist alone passed in place of its RTL | `make gls GLS_NETLIST=<ura_top netlist>` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
 | CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `fbba69b`, passed in 20 min 21 s wall on an 8-core machine with a whole-design synthesis running beside it for part of the time: lint 17 s wall and 40 s CPU, elab 20 and 24, test 409 and 2,529, coverage 456 and 2,504, formal and mutants side by side 319 and 2,023. The two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) is 59 minutes | `.ci/run` |
 
@@ -210,6 +210,11 @@ Targets missed:
 
 Known weaknesses:
 
+- In `down_in_recovery` seed 2 of the dense build, three writes that host B
+  offers while both sides are DOWN, after a link-down request made in
+  RECOVERY, never complete (listed in `dv/tests/known_issues.list`; not
+  investigated).
+
 - On an idle link two slots no longer share a flit, because an idle NULL
   gives way to a lone slot's flit at once. Slots still pack under load.
 - A link-down notice is believed only after `MARKER_INTERVAL` + 4 words in a
@@ -222,6 +227,13 @@ Known weaknesses:
   about one marker period longer for it, and a receiver left with fewer than
   4 lanes goes DOWN that much later. The wait also counts our own transmit
   beats, for directions at different lane rates, which no test runs.
+- At the top level a lane stuck at a CONFIG word in DESKEW is repaired from
+  ACTIVE, because the receiving side leaves DESKEW before 8 stuck words can
+  unlock it (`config_stuck_deskew`). The drop in DESKEW itself is tested only
+  in the lanes unit testbench.
+- The top-level testbench's word log, lookalike count and protocol-beat check
+  know a CONFIG word only by the tag byte of part 3, so `bringup_bit_errors`
+  damages only part 3. The lanes unit testbench damages every part.
 - A peer taken DOWN and straight back up while we are in DESKEW or CONFIG is
   not noticed, and both sides go DOWN at the training timeout. No test aims a
   lane change at the last cycles of TRAIN, drops a lane after alignment in
