@@ -2,13 +2,15 @@
 //
 // We keep our own list of the outstanding bursts in allocation order. A beat
 // belongs to the oldest burst of its ID, and a burst is a drain candidate when
-// it is stale, the oldest of its ID and, with USE_TAG, its W burst is done.
+// it is stale, the oldest of its ID and, with WAIT_W, its W burst is done.
+// W bursts complete in allocation order, so each completion closes the oldest
+// open one.
 module ura_prt_track_checker
   import ura_pkg::*;
 #(
     parameter int unsigned DEPTH = URA_AXI_OUTSTANDING,
-    parameter bit USE_TAG = 1'b0,
-    localparam int unsigned TAG_BITS = $clog2(DEPTH) + 1
+    parameter bit WAIT_W = 1'b0,
+    localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,8 +19,8 @@ module ura_prt_track_checker
     input logic [URA_AXI_ID_BITS-1:0] alloc_id,
     input logic [7:0] alloc_len,
     input logic alloc_stale,
-    input logic [TAG_BITS-1:0] alloc_tag,
-    input logic [TAG_BITS-1:0] tag_done,
+    input logic [COUNT_BITS-1:0] alloc_w_open,
+    input logic w_done,
     input logic beat_valid,
     input logic [URA_AXI_ID_BITS-1:0] beat_id,
     input logic beat_hit,
@@ -28,10 +30,8 @@ module ura_prt_track_checker
     input logic [URA_AXI_ID_BITS-1:0] drain_id,
     input logic drain_last,
     input logic stale_any,
-    input logic [$clog2(DEPTH+1)-1:0] count
+    input logic [COUNT_BITS-1:0] count
 );
-
-  localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
 
   typedef struct packed {
@@ -40,7 +40,7 @@ module ura_prt_track_checker
     logic                       stale;
     logic                       started;
     logic                       oldest;
-    logic [TAG_BITS-1:0]        tag;
+    logic                       w_open;
   } burst_t;
 
   burst_t [DEPTH-1:0] model_q;
@@ -57,7 +57,9 @@ module ura_prt_track_checker
   logic [INDEX_BITS-1:0] drain_index;
   logic alloc_take;
   logic found_oldest;
-  logic [TAG_BITS-1:0] tag_distance;
+  logic w_open_found;
+  logic [INDEX_BITS-1:0] w_open_index;
+  logic [COUNT_BITS-1:0] w_open_count;
 
   // Lookups in the current list
   always_comb begin
@@ -66,12 +68,17 @@ module ura_prt_track_checker
     drain_found = 1'b0;
     drain_index = '0;
     drain_started_any = 1'b0;
-    tag_distance = '0;
+    w_open_found = 1'b0;
+    w_open_index = '0;
+    w_open_count = '0;
     for (int k = DEPTH - 1; k >= 0; k--) begin
       stale_vec[k] = (k < 32'(model_count_q)) && model_q[k].stale;
-      tag_distance = tag_done - model_q[k].tag;
-      drain_ok[k] = stale_vec[k] && model_q[k].oldest
-          && (!USE_TAG || ((tag_distance != '0) && (32'(tag_distance) <= DEPTH)));
+      drain_ok[k] = stale_vec[k] && model_q[k].oldest && !model_q[k].w_open;
+      if ((k < 32'(model_count_q)) && model_q[k].w_open) begin
+        w_open_found = 1'b1;
+        w_open_index = INDEX_BITS'(k);
+        w_open_count = w_open_count + 1'b1;
+      end
       if ((k < 32'(model_count_q)) && (model_q[k].id == beat_id)) begin
         hit_found = 1'b1;
         hit_index = INDEX_BITS'(k);
@@ -93,6 +100,10 @@ module ura_prt_track_checker
     model_d = model_q;
     model_count_d = model_count_q;
     found_oldest = 1'b0;
+
+    if (w_done && w_open_found) begin
+      model_d[w_open_index].w_open = 1'b0;
+    end
 
     if (age_all) begin
       for (int k = 0; k < DEPTH; k++) begin
@@ -135,7 +146,7 @@ module ura_prt_track_checker
           stale: alloc_stale || age_all,
           started: 1'b0,
           oldest: !found_oldest,
-          tag: alloc_tag
+          w_open: WAIT_W
       };
       model_count_d = model_count_d + 1'b1;
     end
@@ -171,6 +182,19 @@ module ura_prt_track_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_stale == (beat_valid && hit_found && model_q[hit_index].stale));
 
+  // W bursts close in allocation order, and a new write waits for every one
+  // still open after this cycle and its own
+  a_track_w_done :
+  assert property (@(posedge clk) disable iff (!rst_n) w_done |-> WAIT_W && w_open_found);
+
+  a_track_w_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && WAIT_W |-> alloc_w_open == w_open_count - COUNT_BITS'(w_done) + 1'b1);
+
+  a_track_retire_w_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && hit_found && (model_q[hit_index].left == '0) |-> !model_q[hit_index].w_open);
+
   // Stale bursts and draining, started bursts first
   a_track_stale_any :
   assert property (@(posedge clk) disable iff (!rst_n) stale_any == (|stale_vec));
@@ -192,6 +216,6 @@ module ura_prt_track_checker
 endmodule
 
 bind ura_prt_track ura_prt_track_checker #(
-    .DEPTH  (DEPTH),
-    .USE_TAG(USE_TAG)
+    .DEPTH (DEPTH),
+    .WAIT_W(WAIT_W)
 ) u_track_checker (.*);

@@ -48,7 +48,6 @@ module ura_prt_sub_write
   localparam int unsigned DEPTH = URA_AXI_OUTSTANDING;
   localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
-  localparam int unsigned TAG_BITS = INDEX_BITS + 1;
 
   ura_addr_rec_t aw_rec;
   ura_w_rec_t w_rec;
@@ -56,13 +55,12 @@ module ura_prt_sub_write
   logic aw_room;
   logic aw_accept;
   logic [COUNT_BITS-1:0] outstanding_q;
-  logic [TAG_BITS-1:0] aw_tag_q;
-  logic [TAG_BITS-1:0] w_done_q;
 
   logic [DEPTH-1:0] order_stale_q;
   logic [INDEX_BITS-1:0] order_head_q;
   logic [INDEX_BITS-1:0] order_tail_q;
   logic [COUNT_BITS-1:0] order_count_q;
+  logic [COUNT_BITS-1:0] order_count_d;
   logic w_expected;
   logic w_drop;
   logic w_slice_ready;
@@ -129,6 +127,7 @@ module ura_prt_sub_write
   assign s_axi_wready = w_expected && (w_drop || w_slice_ready);
   assign w_accept = s_axi_wvalid && s_axi_wready;
   assign w_last_accept = w_accept && s_axi_wlast;
+  assign order_count_d = order_count_q + COUNT_BITS'(aw_accept) - COUNT_BITS'(w_last_accept);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,9 +147,7 @@ module ura_prt_sub_write
       if (w_last_accept) begin
         order_head_q <= order_head_q + 1'b1;
       end
-      if (aw_accept != w_last_accept) begin
-        order_count_q <= aw_accept ? order_count_q + 1'b1 : order_count_q - 1'b1;
-      end
+      order_count_q <= order_count_d;
     end
   end
 
@@ -181,24 +178,16 @@ module ura_prt_sub_write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
-      aw_tag_q <= '0;
-      w_done_q <= '0;
-    end else begin
-      if (aw_accept != b_done) begin
-        outstanding_q <= aw_accept ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
-      end
-      if (aw_accept) begin
-        aw_tag_q <= aw_tag_q + 1'b1;
-      end
-      if (w_last_accept) begin
-        w_done_q <= w_done_q + 1'b1;
-      end
+    end else if (aw_accept != b_done) begin
+      outstanding_q <= aw_accept ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
     end
   end
 
+  // A new write waits for every W burst still open after this cycle, its own
+  // included, which is the next order queue count
   ura_prt_track #(
-      .DEPTH  (DEPTH),
-      .USE_TAG(1'b1)
+      .DEPTH (DEPTH),
+      .WAIT_W(1'b1)
   ) u_track (
       .clk(clk),
       .rst_n(rst_n),
@@ -207,8 +196,8 @@ module ura_prt_sub_write
       .alloc_id(s_axi_awid),
       .alloc_len('0),
       .alloc_stale(lan_all_down),
-      .alloc_tag(aw_tag_q),
-      .tag_done(w_done_q),
+      .alloc_w_open(order_count_d),
+      .w_done(w_last_accept),
       .beat_valid(b_load),
       .beat_id(b_slice_rec.id),
       .beat_hit(beat_hit),

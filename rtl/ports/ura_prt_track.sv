@@ -4,14 +4,15 @@
 // it still owes (none for a write response). Bursts of one ID are chained
 // from head to tail, so a beat always lands on the head of its ID while other
 // IDs may interleave. On link-down every burst is marked stale, and the stale
-// heads are offered for draining, started bursts first. With USE_TAG a write
-// is only offered once its W burst is complete, which we tell from its tag.
+// heads are offered for draining, started bursts first. With WAIT_W a write
+// is only offered once its W burst is complete. It counts down the W bursts
+// still open ahead of it, its own included, as they complete in AW order.
 module ura_prt_track
   import ura_pkg::*;
 #(
     parameter int unsigned DEPTH = URA_AXI_OUTSTANDING,
-    parameter bit USE_TAG = 1'b0,
-    localparam int unsigned TAG_BITS = $clog2(DEPTH) + 1
+    parameter bit WAIT_W = 1'b0,
+    localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,8 +21,8 @@ module ura_prt_track
     input logic [URA_AXI_ID_BITS-1:0] alloc_id,
     input logic [7:0] alloc_len,
     input logic alloc_stale,
-    input logic [TAG_BITS-1:0] alloc_tag,
-    input logic [TAG_BITS-1:0] tag_done,
+    input logic [COUNT_BITS-1:0] alloc_w_open,
+    input logic w_done,
     input logic beat_valid,
     input logic [URA_AXI_ID_BITS-1:0] beat_id,
     output logic beat_hit,
@@ -31,11 +32,10 @@ module ura_prt_track
     output logic [URA_AXI_ID_BITS-1:0] drain_id,
     output logic drain_last,
     output logic stale_any,
-    output logic [$clog2(DEPTH+1)-1:0] count
+    output logic [COUNT_BITS-1:0] count
 );
 
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
-  localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
 
   typedef struct packed {
     logic                       valid;
@@ -45,7 +45,7 @@ module ura_prt_track
     logic                       tail;
     logic [URA_AXI_ID_BITS-1:0] id;
     logic [7:0]                 left;
-    logic [TAG_BITS-1:0]        tag;
+    logic [COUNT_BITS-1:0]      w_open;
     logic [INDEX_BITS-1:0]      next;
   } entry_t;
 
@@ -59,7 +59,6 @@ module ura_prt_track
   logic [DEPTH-1:0] tail_match_vec;
   logic [DEPTH-1:0] stale_vec;
   logic [DEPTH-1:0] ready_vec;
-  logic [TAG_BITS-1:0] tag_age[DEPTH];
   logic [DEPTH-1:0] drain_vec;
   logic [DEPTH-1:0] drain_started_vec;
   logic [INDEX_BITS-1:0] alloc_index;
@@ -93,9 +92,7 @@ module ura_prt_track
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       stale_vec[i] = entry_q[i].valid && entry_q[i].stale;
-      // A tag below tag_done, modulo twice the depth, has its W burst complete
-      tag_age[i] = tag_done - entry_q[i].tag - 1'b1;
-      ready_vec[i] = !USE_TAG || !tag_age[i][TAG_BITS-1];
+      ready_vec[i] = !WAIT_W || (entry_q[i].w_open == '0);
       drain_vec[i] = stale_vec[i] && entry_q[i].head && ready_vec[i];
       drain_started_vec[i] = drain_vec[i] && entry_q[i].started;
     end
@@ -122,6 +119,9 @@ module ura_prt_track
     for (int i = 0; i < DEPTH; i++) begin
       if (age_all && entry_q[i].valid) begin
         entry_d[i].stale = 1'b1;
+      end
+      if (w_done && (entry_q[i].w_open != '0)) begin
+        entry_d[i].w_open = entry_q[i].w_open - 1'b1;
       end
       if (hit_vec[i]) begin
         entry_d[i].started = 1'b1;
@@ -154,7 +154,7 @@ module ura_prt_track
       entry_d[alloc_index].tail = 1'b1;
       entry_d[alloc_index].id = alloc_id;
       entry_d[alloc_index].left = alloc_len;
-      entry_d[alloc_index].tag = alloc_tag;
+      entry_d[alloc_index].w_open = alloc_w_open;
       entry_d[alloc_index].next = '0;
     end
   end
