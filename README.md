@@ -264,6 +264,5 @@ Known weaknesses:
   wall-clock limit that test timed out twice in `make regress` on a loaded
   machine and passed when run again alone.
 
-`dv/tests/known_issues.list` is empty: every test of the gate passes. A test
-listed there is reported as KNOWN only when it fails with its listed failure
-line.
+`dv/tests/known_issues.list` holds the failures listed above. A test listed
+there is reported as KNOWN only when it fails with its listed failure line.
