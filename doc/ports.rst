@@ -93,9 +93,11 @@ handshake, and at 32 outstanding writes AWREADY is held low.
 When ``lan_all_down`` rises, every outstanding write, and every write accepted
 while it stays high, is finished with an SLVERR response. We keep taking the
 W beats those writes still owe and drop them, also after the link is up
-again, and each SLVERR response is sent only after the last W beat of its
-write has been taken. Like the read path, B records from the scheduler wait
-until every old write has its response, so per-ID order holds.
+again. A write waits for the W bursts still open ahead of it, its own
+included. The table loads that number when the AW is taken and counts it down
+as W bursts complete in AW order, and the SLVERR response is sent once it
+reaches zero. Like the read path, B records from the scheduler wait until
+every old write has its response, so per-ID order holds.
 
 AXI4 manager, write path
 ------------------------
@@ -317,9 +319,14 @@ backpressure and interleaved IDs, for reads and writes on both sides. It
 fills all 32 read and all 32 write slots, takes the link down with reads and
 writes outstanding and while an AR and an AW wait on the manager, resets the
 unit in mid-traffic and offers an AR and an APB read in the first cycle after
-reset. W beats are offered before their AW to check that they wait. Bursts
-use every type with legal lengths (a WRAP burst has 2, 4, 8 or 16 beats, and
-a few INCR bursts have 256) and sizes from 1 to 16 bytes with random strobes.
+reset. One case holds back the scheduler's response to a single write while
+40 later writes of other IDs complete, more than the table holds, then takes
+the link down. The held write and the writes taken while down must each get
+exactly one SLVERR response, and scheduler responses must flow again once the
+link is back. W beats are offered before their AW to check that they wait.
+Bursts use every type with legal lengths (a WRAP burst has 2, 4, 8 or 16
+beats, and a few INCR bursts have 256) and sizes from 1 to 16 bytes with
+random strobes.
 Messages run in both directions with link-downs, and the testbench checks
 that the words arrive in order, that a gap follows only a link-down and that
 MSG_DROPS equals the messages lost. The bound

@@ -942,7 +942,10 @@ to the simulator arguments.
        bursts in allocation order, no allocation into a full table, every
        beat taken by the oldest burst of its ID with the right last and stale
        flags, and drain offers only of stale oldest bursts whose W burst is
-       complete (``WAIT_W``), started bursts first, with the right last flag
+       complete (``WAIT_W``), started bursts first, with the right last flag.
+       With ``WAIT_W`` it also checks the open W burst count given at
+       allocation, that a W completion comes only with a burst open, and that
+       no write retires with its W burst open
 
 Every assertion of the unit testbenches also runs at the top level, and none
 is left out. One rule needed care there. The scheduler gates its receive

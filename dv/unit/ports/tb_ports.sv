@@ -703,6 +703,7 @@ module tb_ports;
   bit wr_traffic_on;
   bit mgr_wr_traffic_on;
   bit vc_b_hold;
+  int vc_b_held_id;
   bit mem_b_hold;
   int unsigned vc_b_release;
   int unsigned mem_b_release;
@@ -816,7 +817,10 @@ module tb_ports;
     foreach (writes[i]) begin
       if (!seen[writes[i].id]) begin
         seen[writes[i].id] = 1'b1;
-        if (writes[i].aw_done && writes[i].beats > writes[i].len) candidates.push_back(i);
+        if (writes[i].aw_done && writes[i].beats > writes[i].len
+            && int'(writes[i].id) != vc_b_held_id) begin
+          candidates.push_back(i);
+        end
       end
     end
     if (candidates.size() == 0) begin
@@ -1817,6 +1821,48 @@ module tb_ports;
     wr_len_max = 7;
   endtask
 
+  // One write waits for its response while 40 later writes of other IDs
+  // complete, more than the table holds, then the link goes down
+  task automatic test_down_with_old_write_held();
+    write_t write;
+    int unsigned slverr_before;
+    int unsigned waited;
+    slverr_before = host_b_slverr;
+    vc_b_held_id = 0;
+    for (int i = 0; i <= 40; i++) begin
+      write = random_write();
+      write.id = (i == 0) ? 8'd0 : 8'(1 + i % (IDS_USED - 1));
+      write.len = 0;
+      host_writes.push_back(write);
+    end
+    waited = 0;
+    while (host_w_index < host_writes.size() || host_wr_outstanding != 1) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) fail("later writes behind a held response did not complete");
+    end
+    check(vc_writes.size() == 1 && vc_writes[0].id == 0, "held write at the scheduler");
+
+    // The held write and writes taken while down all get SLVERR
+    lan_all_down = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      write = random_write();
+      write.id = 8'(i);
+      host_writes.push_back(write);
+    end
+    wait_quiet("held write after link-down");
+    check(host_b_slverr == slverr_before + 5, $sformatf(
+          "SLVERR responses after a held write: %0d", host_b_slverr - slverr_before));
+
+    // Scheduler responses flow again once the link is back
+    @(negedge clk);
+    lan_all_down = 1'b0;
+    vc_b_held_id = -1;
+    for (int i = 0; i < 8; i++) host_writes.push_back(random_write());
+    wait_quiet("writes after a held write");
+    check(host_b_slverr == slverr_before + 5, "OKAY responses after the link is back");
+  endtask
+
   // Link goes down with every read slot in use and the scheduler silent
   task automatic test_down_with_reads_outstanding();
     int unsigned slverr_before;
@@ -2079,6 +2125,7 @@ module tb_ports;
     wr_traffic_on = 1'b0;
     mgr_wr_traffic_on = 1'b0;
     vc_b_hold = 1'b0;
+    vc_b_held_id = -1;
     wr_len_max = 7;
     host_wr_issued = 0;
     host_b_slverr = 0;
@@ -2149,6 +2196,7 @@ module tb_ports;
     test_mgr_read_bound();
     test_mgr_write_bound();
     test_down_with_writes_outstanding();
+    test_down_with_old_write_held();
     repeat (10) test_ar_held_across_down();
     run_traffic(6000, 1'b1);
     test_reset_mid_traffic();
