@@ -210,11 +210,6 @@ Targets missed:
 
 Known weaknesses:
 
-- In `down_in_recovery` seed 2 of the dense build, three writes that host B
-  offers while both sides are DOWN, after a link-down request made in
-  RECOVERY, never complete (listed in `dv/tests/known_issues.list`; not
-  investigated).
-
 - On an idle link two slots no longer share a flit, because an idle NULL
   gives way to a lone slot's flit at once. Slots still pack under load.
 - A link-down notice is believed only after `MARKER_INTERVAL` + 4 words in a
