@@ -20,9 +20,9 @@ The first copies the working tree's ``rtl/`` into a scratch folder and
 synthesizes that copy, so edits made during the run cannot mix two versions of
 a file into one netlist. The second takes the RTL of a commit instead, which is
 what we use when the working tree is in the middle of an edit. The run on
-``57fb064`` took 89 minutes on a machine at a load of 5 to 15, of which the
-Yosys step took 74 on one core (ABC 47 of them) with at most 3.2 GB, and the
-run on ``fc66d45`` took 42. The third
+``a357bcf`` took 30 minutes, and one on ``57fb064`` took 89 on a machine at a
+load of 5 to 15, of which the Yosys step took 74 on one core (ABC 47 of them)
+with at most 3.2 GB. The third
 synthesizes one unit on its own, read from ``rtl/common/common.f`` and the
 unit's own file list, with the same configuration and constraints. Every port
 of the unit then gets the 30% input or output delay, which is stricter than the
@@ -1069,7 +1069,9 @@ The runs below map the cells in Yosys as described in `Building a netlist
 model`_. The ``ura_ports`` and ``ura_rty`` netlists come from
 ``make -C syn netlist TOP=<unit>`` on commit ``4ec78a3``. Times are wall clock
 on the shared machine, at a load of 13 to 22 on 8 cores, and memory is the
-largest single process. Every run is seed 1 unless the table says otherwise.
+largest single process. The whole-design rows ran on ``a357bcf`` beside two
+testbench builds, and their memory was not recorded. Every run is seed 1 unless the
+table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1087,18 +1089,18 @@ largest single process. Every run is seed 1 unless the table says otherwise.
      - ``ura_rty`` (7,400 cells), both adapters
      - pass
      - 4 min 28 s with the library, 2.0 GB
-   * - ``make gls-x GLS_NETLIST=<ura_top netlist>``
-     - ``ura_top`` of ``71a9525`` (739,465 cells), Icarus, cells not mapped
+   * - ``make gls-x``
+     - ``ura_top`` of ``a357bcf`` (745,420 cells), Icarus, cells not mapped
      - pass, 7,164 checks over 398 cycles, none unknown
-     - 6 min 43 s, 6.1 GB
+     - 1 min 38 s
    * - the same with ``+no_reset``
-     - ``ura_top`` of ``71a9525``
+     - ``ura_top`` of ``a357bcf``
      - fails as it must, 6,368 of 7,164 checks unknown
      - run only
-   * - ``make gls GLS_NETLIST=<ura_top netlist>``, ``read_single``
-     - ``ura_top`` of ``71a9525``, both adapters, every unit mapped
+   * - ``make gls``, ``read_single``
+     - ``ura_top`` of ``a357bcf``, both adapters, every unit mapped
      - pass
-     - 23 min 52 s with the seven libraries, 3.4 GB
+     - 10 min wall with the seven libraries on three jobs
 
 The library build of ``ura_ports`` took 7 min 9 s. Yosys took 1 min 56 s and
 3.4 GB, and Verilator 5 min 4 s and 2.2 GB, of which 38 s went to
@@ -1229,29 +1231,24 @@ register block, which has no reset and is loaded at each APB setup, so it
 holds X until the first access.
 
 The ``ura_ports`` row of the last table is the run that led to the cell
-mapping. ``make gls`` and ``make gls-x`` have not yet run on a whole-design
-netlist of ``4ec78a3``, and no ``make gls`` has run on all seven units as
-netlists at once. ``read_single`` is the only test that ran on any netlist.
+mapping. ``read_single`` is the only test that ran on any netlist.
 
 What was not run
 ----------------
 
-The whole design was last synthesized by ``make synth`` on ``57fb064``,
-which is the RTL of ``71a9525`` with the lock watch, lane map rebuild and
-CONFIG part tracker of the lanes receiver added. It has 745,452 cells, 53,863
-flops and 33 macros, and after repair buffering no path fails. The worst is
-+0.919 ns from ``s_axis_tkeep`` into the stream input FIFOs (25 levels), then
-``m_axis_tready`` into the stream output at +2.813 ns. As buffered,
-``ura_ports`` is at +0.919 ns, ``ura_vc`` +6.772, ``ura_fmt`` +6.173,
-``ura_prs`` +4.820, ``ura_itg`` +5.642, ``ura_rty`` +6.788, ``ura_lan``
-+4.729 and the output ports +4.267. The new inputs of the CONFIG part tracker
-have +6.550 ns from ``phy_rx_data``. The worst data hold slack at the fast
-corner is +0.065 ns (a flop of the subordinate read tracker), so the SRAM pins do not fail hold
-before layout. The ``rst_n`` removal slack is +0.254 ns and its recovery
-slack +2.926 ns. The reset check (``make gls-x``) passed on the netlist of
-``57fb064``, 7,164 checks over 398 cycles with none unknown, in 2 min 39 s.
-``read_single`` with every unit a netlist in both adapters passed on the
-netlist of ``71a9525`` (739,465 cells) and has not run on a later one.
+The whole design was last synthesized by ``make synth`` on ``a357bcf``, the
+RTL of this tree. It has 745,420 cells, 53,851 flops and 33 macros, and after
+repair buffering no path fails. The worst is +0.763 ns from ``s_axis_tkeep``
+into the stream input FIFOs (26 levels), then ``m_axis_tready`` into the
+stream output at +2.460 ns. As buffered, ``ura_ports`` is at +0.763 ns,
+``ura_vc`` +6.772, ``ura_fmt`` +6.171, ``ura_prs`` +4.820, ``ura_itg``
++5.642, ``ura_rty`` +6.788, ``ura_lan`` +4.729 and the output ports +4.629.
+The inputs of the CONFIG part tracker have +6.550 ns from ``phy_rx_data``.
+The worst data hold slack at the fast corner is +0.075 ns (a flop of the
+subordinate read tracker), so the SRAM pins do not fail hold before layout.
+The ``rst_n`` removal slack is +0.254 ns and its recovery slack +2.926 ns.
+The reset check (``make gls-x``) and ``read_single`` with every unit a
+netlist in both adapters (``make gls``) passed on that netlist.
 ``ura_lan_rx_lane`` and ``ura_lan_health`` met every target with the data
 paths and the ``rst_n`` checks read apart (see `Layout results`_).
 ``ura_rty`` missed after two attempts, before the falling-edge launch of the

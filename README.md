@@ -166,13 +166,13 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 196 s wall and 499 s CPU in the `.ci/run` on `fbba69b`, beside the mutants | `make formal` |
 | mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the `.ci/run` on `fbba69b`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
-| setup slack of the whole design, before placement | no negative slack | on `57fb064`, the RTL of this tree: 745,452 cells, no failing path after buffering, worst +0.919 ns from `s_axis_tkeep` into the stream input FIFOs (25 levels), every unit at +0.91 ns or more, worst data hold +0.065 ns at the fast corner and `rst_n` removal +0.254 ns. On `71a9525`, before the lanes lock watch: 739,465 cells, worst +0.964 ns, and the SRAM pins no longer fail hold (they were at -0.274 ns before the falling-edge launch) | `make synth` |
+| setup slack of the whole design, before placement | no negative slack | on `a357bcf`, the RTL of this tree: 745,420 cells, no failing path after buffering, worst +0.763 ns from `s_axis_tkeep` into the stream input FIFOs (26 levels), every unit at +0.76 ns or more, worst data hold +0.075 ns at the fast corner and `rst_n` removal +0.254 ns; 30 min wall | `make synth` |
 | layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL, before the falling-edge launch of the SRAM inputs. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when it was stopped; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
 | layout, `ura_lan_rx_lane` (one of the 18 receive lanes of `ura_lan`) | every net routed, no DRC, no negative slack at both corners | met on `57fb064` (the lanes RTL with the CONFIG part-follow rule): 2,273 cells, data setup +4.596 ns slow and +5.578 ns fast, data hold +0.480 ns slow and +0.198 ns fast, `rst_n` recovery +9.064 and +10.212 ns and removal +0.723 and +0.272 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_rx_lane` |
 | layout, `ura_lan_tx` | every net routed, no DRC, no negative slack at both corners | not finished: on `e2a42ee`, after global routing 18,713 instances, setup +2.647 ns and hold +0.206 ns with no overflow; stopped in detailed routing at 10,667 violations after the third iteration, when work stopped | `make pnr TOP=ura_lan_tx` |
 | layout, `ura_lan_health` | every net routed, no DRC, no negative slack at both corners | met on `7858bb2` (RTL unchanged since `e2a42ee`): 6,928 cells, data setup +4.505 ns slow and +8.321 ns fast, data hold +0.471 ns slow and +0.196 ns fast, `rst_n` recovery +7.508 and +9.644 ns and removal +0.703 and +0.259 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_health` |
-| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `57fb064` (the RTL of this tree) and before on that of `71a9525`, and the check fails as it must without reset (6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
-| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` passes on the `ura_top` netlist of `71a9525` (before the lanes lock watch; not run on a later netlist), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (23 min 52 s, 3.4 GB). Earlier, each unit netlist alone passed in place of its RTL | `make gls GLS_NETLIST=<ura_top netlist>` |
+| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `a357bcf` (the RTL of this tree), and the same build fails as it must without reset (`+no_reset`, 6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
+| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` seed 1 passes on the `ura_top` netlist of `a357bcf` (the RTL of this tree), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (11 min wall with the builds). Earlier, each unit netlist alone passed in place of its RTL | `make gls` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
 | CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `fbba69b`, passed in 20 min 21 s wall on an 8-core machine with a whole-design synthesis running beside it for part of the time: lint 17 s wall and 40 s CPU, elab 20 and 24, test 409 and 2,529, coverage 456 and 2,504, formal and mutants side by side 319 and 2,023. The two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) is 59 minutes | `.ci/run` |
 
