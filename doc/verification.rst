@@ -1556,6 +1556,18 @@ Test plan
        link must come up again and carry traffic. At least half of the
        requests must meet a side out of ACTIVE
      - passes on seeds 1 and 2, 29 and 46 s of CPU time, most of it spent waiting for the training timeout of the side left training
+   * - ``down_write_held``
+     - link ACTIVE, 16 lanes, FEC on. The far memory holds the B response of
+       one write of ID 224, AWLEN 0 to 3, while 33 to 63 later writes of
+       other IDs are answered and taken, then ``ura_link_down`` on a random
+       side with that write alone outstanding, six rounds alternating the
+       host. The held write must get one SLVERR while the memory still holds
+       its B, and no B before. Writes taken while DOWN, two of ID 224, get
+       SLVERR. After link-up four writes of ID 224 and others must complete
+       with OKAY and their data reach the far memory. Every write is answered
+       exactly once and in issue order per ID (half the later writes go to
+       pages answered DECERR, so a swap within an ID shows)
+     - passes on seeds 1 and 2
    * - ``marker_interval_bounds``
      - ``MARKER_INTERVAL`` 4 at 16 and at 4 lanes (a marker beat after every
        flit), and a write of 1023, which must read back as 1020, at 16 lanes.

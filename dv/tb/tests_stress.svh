@@ -1434,13 +1434,213 @@ task automatic test_latency_stream_second_slot();
   end
 endtask
 
+// One write held at the far memory over a DOWN --------------------------------
+
+localparam int HOLD_ID = 224;
+localparam int HOLD_ROUNDS = 6;
+localparam int HOLD_SLVERR_TIMEOUT = 10_000;
+
+// B handshakes of ID HOLD_ID at each host, by response
+int hold_b_seen[SIDES][4];
+int hold_b_total[SIDES];
+longint unsigned hold_b_cycle[SIDES];
+
+function automatic void note_hold_b(int side, logic valid, logic ready, logic [7:0] id,
+                                    logic [1:0] resp);
+  if (valid && ready && id == 8'(HOLD_ID)) begin
+    hold_b_cycle[side] = cycle;
+    hold_b_seen[side][resp]++;
+    hold_b_total[side]++;
+  end
+endfunction
+
+always @(posedge clk) begin
+  note_hold_b(0, s_axi_bvalid_a, s_axi_bready_a, s_axi_bid_a, s_axi_bresp_a);
+  note_hold_b(1, s_axi_bvalid_b, s_axi_bready_b, s_axi_bid_b, s_axi_bresp_b);
+end
+
+function automatic void hold_b_clear();
+  for (int s = 0; s < SIDES; s++) begin
+    hold_b_total[s] = 0;
+    for (int r = 0; r < 4; r++) hold_b_seen[s][r] = 0;
+  end
+endfunction
+
+// A write of up to max_len + 1 beats, on a page answered OKAY or, at random, DECERR
+function automatic ura_tb_write hold_write(int side, int id, int max_len, bit okay_page);
+  ura_tb_write wr;
+  int len;
+  len = int'($urandom_range(0, max_len));
+  wr = make_write((len inside {1, 3, 7}) ? int'($urandom_range(0, 2)) : int'($urandom_range(0, 1)),
+                  len, -1, id, STROBES_MIXED);
+  wr.rec.addr[47:46] = (okay_page || 1'($urandom_range(0, 1))) ? 2'b00 : 2'b11;
+  queue_write(side, wr);
+  return wr;
+endfunction
+
+function automatic int hold_other_id();
+  int id;
+  do id = ($urandom_range(0, 3) == 0) ? int'($urandom_range(0, 255)) : int'($urandom_range(216, 231));
+  while (id == HOLD_ID);
+  return id;
+endfunction
+
+function automatic longint unsigned writes_issued(int side);
+  return (side == 0) ? host_a.writes_issued : host_b.writes_issued;
+endfunction
+
+// Every write accepted at each host since the marks has had exactly one B
+function automatic void check_writes_answered(string label, longint unsigned issued[SIDES],
+                                              longint unsigned done[SIDES]);
+  for (int s = 0; s < SIDES; s++) begin
+    if (writes_issued(s) - issued[s] != model.writes_done[s] - done[s] ||
+        model.host_writes_outstanding(s) != 0) begin
+      tb_fail($sformatf("%s: host %s accepted %0d writes, %0d answered, %0d outstanding", label,
+                        side_name(s), writes_issued(s) - issued[s], model.writes_done[s] - done[s],
+                        model.host_writes_outstanding(s)));
+    end
+  end
+endfunction
+
+// Host `host` writes one burst of ID HOLD_ID, AWLEN 0 to 3, whose B the far
+// memory holds, then `later` writes of other IDs, all answered and taken.
+// Firmware of a random side then asks for DOWN with only the held write
+// outstanding: it must get one SLVERR while the memory still holds its B.
+// Writes taken while DOWN, ID HOLD_ID among them, get SLVERR, and after the
+// next link-up writes of HOLD_ID and other IDs complete with OKAY.
+task automatic hold_round(int round, int host, int later);
+  ura_tb_write held;
+  int far, requester, id_writes;
+  longint unsigned issued[SIDES], done[SIDES], start, down_cycle;
+  string label;
+  far = 1 - host;
+  label = $sformatf("round %0d", round);
+  for (int s = 0; s < SIDES; s++) begin
+    issued[s] = writes_issued(s);
+    done[s] = model.writes_done[s];
+  end
+  hold_b_clear();
+  if (far == 0) memory_a.b_hold_id = HOLD_ID;
+  else memory_b.b_hold_id = HOLD_ID;
+  held = hold_write(host, HOLD_ID, 3, 0);
+  for (int i = 0; i < later; i++) void'(hold_write(host, hold_other_id(), 7, 0));
+  start = cycle;
+  while (!(model.writes_done[host] - done[host] == longint'(later) &&
+           model.host_writes_outstanding(host) == 1 &&
+           ((far == 0) ? memory_a.b_held() : memory_b.b_held()) == 1)) begin
+    if (cycle - start > 200_000) begin
+      tb_fail($sformatf("%s: %0d of %0d later writes answered at host %s in 200,000 cycles", label,
+                        model.writes_done[host] - done[host], later, side_name(host)));
+    end
+    @(posedge clk);
+  end
+  repeat ($urandom_range(0, 40)) @(posedge clk);
+  if (hold_b_total[host] != 0 || model.host_writes[host][0] != held) begin
+    tb_fail($sformatf("%s: B of id %0d at host %s (%0d seen) while memory %s holds it", label,
+                      HOLD_ID, side_name(host), hold_b_total[host], side_name(far)));
+  end
+
+  // DOWN with the held write alone outstanding
+  requester = int'($urandom_range(0, 1));
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.traffic_link_lost();
+  down_cycle = cycle;
+  $display("cycle %0d: %s, host %s write id %0d len %0d held at memory %s after %0d later writes answered, DOWN from side %s",
+           cycle, label, side_name(host), HOLD_ID, held.rec.attr.len, side_name(far), later,
+           side_name(requester));
+  if (requester == 0) firmware_a.ura_link_down();
+  else firmware_b.ura_link_down();
+  fork
+    begin
+      firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+      model.okay_deadline[0] = cycle + 2;
+    end
+    begin
+      firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+      model.okay_deadline[1] = cycle + 2;
+    end
+  join
+  start = cycle;
+  while (hold_b_total[host] == 0) begin
+    if (cycle - start > longint'(HOLD_SLVERR_TIMEOUT)) begin
+      tb_fail($sformatf("%s: write id %0d at host %s not answered within %0d cycles of both sides reading DOWN (DOWN asked at cycle %0d), %0d writes outstanding",
+                        label, HOLD_ID, side_name(host), HOLD_SLVERR_TIMEOUT, down_cycle,
+                        model.host_writes_outstanding(host)));
+    end
+    @(posedge clk);
+  end
+  if (hold_b_seen[host][RESP_SLVERR] != 1 || hold_b_total[host] != 1) begin
+    tb_fail($sformatf("%s: write id %0d at host %s answered %0d times, %0d with SLVERR", label,
+                      HOLD_ID, side_name(host), hold_b_total[host],
+                      hold_b_seen[host][RESP_SLVERR]));
+  end
+  $display("cycle %0d: %s, write id %0d answered SLVERR at host %s, %0d cycles after the DOWN request",
+           hold_b_cycle[host], label, HOLD_ID, side_name(host), hold_b_cycle[host] - down_cycle);
+  if (far == 0) memory_a.b_hold_id = -1;
+  else memory_b.b_hold_id = -1;
+
+  // Writes taken while DOWN, two of them of HOLD_ID
+  set_link_down_knobs(0, 1);
+  set_link_down_knobs(1, 1);
+  id_writes = 2;
+  for (int i = 0; i < 8; i++) void'(hold_write(host, (i % 4 == 1) ? HOLD_ID : hold_other_id(), 7, 1));
+  start = cycle;
+  while (!all_idle()) begin
+    if (cycle - start > longint'(DRAIN_TIMEOUT)) begin
+      tb_fail($sformatf("%s: with the link DOWN writes outstanding at host A %0d B %0d, memory A idle %0d B %0d",
+                        label, model.host_writes_outstanding(0), model.host_writes_outstanding(1),
+                        memory_a.idle(), memory_b.idle()));
+    end
+    @(posedge clk);
+  end
+  if (hold_b_seen[host][RESP_SLVERR] != 1 + id_writes || hold_b_total[host] != 1 + id_writes) begin
+    tb_fail($sformatf("%s: %0d B of id %0d at host %s while DOWN, %0d with SLVERR, expected %0d",
+                      label, hold_b_total[host], HOLD_ID, side_name(host),
+                      hold_b_seen[host][RESP_SLVERR], 1 + id_writes));
+  end
+  check_writes_answered({label, " while DOWN"}, issued, done);
+
+  // Back up: writes of HOLD_ID and other IDs complete with OKAY
+  model.okay_deadline[0] = '1;
+  model.okay_deadline[1] = '1;
+  model.flush_wire();
+  model.flush_manager();
+  set_link_down_knobs(0, 0);
+  set_link_down_knobs(1, 0);
+  model.traffic_link_back();
+  link_up_both(URA_FEC_SSC3);
+  hold_b_clear();
+  id_writes = 4;
+  for (int i = 0; i < 16; i++) void'(hold_write(host, (i % 4 == 0) ? HOLD_ID : hold_other_id(), 7, 1));
+  for (int i = 0; i < 8; i++) void'(hold_write(far, hold_other_id(), 7, 1));
+  drain(DRAIN_TIMEOUT);
+  if (hold_b_seen[host][RESP_OKAY] != id_writes || hold_b_total[host] != id_writes) begin
+    tb_fail($sformatf("%s: after link-up %0d B of id %0d at host %s, %0d OKAY, expected %0d", label,
+                      hold_b_total[host], HOLD_ID, side_name(host), hold_b_seen[host][RESP_OKAY],
+                      id_writes));
+  end
+  check_writes_answered({label, " after link-up"}, issued, done);
+endtask
+
+// Six rounds, host A, host B, then a random host, each at its own backpressure
+task automatic test_down_write_held();
+  for (int round = 0; round < HOLD_ROUNDS; round++) begin
+    set_write_backpressure(int'($urandom_range(0, 20)), int'($urandom_range(0, 30)),
+                           int'($urandom_range(0, 20)));
+    hold_round(round, (round < 2) ? round : int'($urandom_range(0, 1)),
+               int'($urandom_range(33, 63)));
+  end
+  traffic_summary();
+endtask
+
 // Test selection for this group
 function automatic bit stress_has(string name);
   return name inside {"all_ready_stall", "credit_weight_bounds", "retry_timer_bounds",
                       "down_in_recovery", "marker_interval_bounds", "width_cap_change",
                       "csr_byte_strobes", "stream_chunk_bounds", "axi_responses",
                       "traffic_while_training", "train_timeout_bounds", "marker_err_limit",
-                      "csr_back_to_back", "latency_stream_second_slot"};
+                      "csr_back_to_back", "latency_stream_second_slot", "down_write_held"};
 endfunction
 
 function automatic void stress_setup(string name);
@@ -1470,3 +1670,4 @@ endfunction
 `URA_TEST(marker_err_limit)
 `URA_TEST(csr_back_to_back)
 `URA_TEST(latency_stream_second_slot)
+`URA_TEST(down_write_held)

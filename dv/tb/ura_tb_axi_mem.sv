@@ -75,6 +75,8 @@ module ura_tb_axi_mem
   int aw_stall_percent = 0;
   int w_stall_percent = 0;
   int b_gap_percent = 0;
+  // Every B response of this ID waits until it is set back to -1
+  int b_hold_id = -1;
 
   // Writes: bursts owed data, and responses owed
   mem_write_t writes[$];
@@ -143,11 +145,19 @@ module ura_tb_axi_mem
         !bvalid;
   endfunction
 
+  // Responses held back by b_hold_id
+  function automatic int b_held();
+    int count = 0;
+    foreach (responses[i]) if (int'(responses[i].rec.id) == b_hold_id) count++;
+    return count;
+  endfunction
+
   // Oldest response of a random ID among those ready to go
   function automatic int pick_response();
     int candidates[$];
     bit seen_id[int];
     foreach (responses[i]) begin
+      if (int'(responses[i].rec.id) == b_hold_id) continue;
       if (!seen_id.exists(int'(responses[i].rec.id))) begin
         seen_id[int'(responses[i].rec.id)] = 1;
         if (responses[i].ready_cycle <= cycle) candidates.push_back(i);
