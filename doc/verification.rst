@@ -1556,6 +1556,42 @@ Test plan
        link must come up again and carry traffic. At least half of the
        requests must meet a side out of ACTIVE
      - passes on seeds 1 and 2, 29 and 46 s of CPU time, most of it spent waiting for the training timeout of the side left training
+   * - ``down_writes_full``
+     - 16 lanes, FEC on, ``MARKER_INTERVAL`` 32. Each host holds BREADY low
+       and offers single-beat INCR writes (AW with its W beat, IDs 0 to 5)
+       until 32 are outstanding, the 33rd waits on AWVALID and the far
+       memory has taken the 32 and answered with OKAY. ``ura_link_down`` on
+       a random side; each side, from 0 to 12 cycles after it reads DOWN,
+       holds BREADY high and offers 40 to 120 more such writes back to back.
+       Every write must get exactly one B, in per-ID order, none for a write
+       not issued, and SLVERR, except the B already on BVALID at the
+       request, which AXI holds as it is. After the next link-up 32 writes
+       are held again and must complete with OKAY, and 40 writes of every
+       burst type must land at the far memory. Runs on the dense and
+       sequenced builds too
+     - fails on seeds 1 and 2 in all three builds, listed as a known issue:
+       the B waiting behind the one on BVALID reaches the host with the far
+       memory's OKAY (seed 1: link-down request at cycle 847, OKAY of ID 5
+       on BVALID taken at 857, OKAY of ID 2 at 858, SLVERR from 859). With
+       that one response allowed, the default build passes on seeds 1 to 8,
+       under 1 s of CPU time. On ``656250c`` the write channel stops: 40 of
+       106 writes answered, 32 outstanding with AWVALID high, AWREADY and
+       BVALID low for 20,000 cycles
+   * - ``down_writes_recovery``
+     - as ``down_writes_full``, with ``TRAIN_TIMEOUT`` 20,000 and three
+       rounds. In each, with 32 writes held and the 33rd on AWVALID, a
+       recovery is started by a link-up request or a lane failure, and
+       ``ura_link_down`` on a random side meets it at the first poll with a
+       side out of ACTIVE, with both out, or with one in DESKEW or CONFIG,
+       one round each in random order (a recovery that ends first is
+       followed by another). Both sides must then read
+       ``IRQ_STATUS.LINK_DOWN``, and writes must work after the next link-up
+     - fails on seeds 1 and 2 as ``down_writes_full``, listed as a known
+       issue. With that one response allowed, the default build passes on
+       seeds 1 to 8, about
+       5 s of CPU time (9 s when a side left training waits for the
+       timeout). On ``656250c`` the write channel stops as in
+       ``down_writes_full``
    * - ``marker_interval_bounds``
      - ``MARKER_INTERVAL`` 4 at 16 and at 4 lanes (a marker beat after every
        flit), and a write of 1023, which must read back as 1020, at 16 lanes.

@@ -445,6 +445,390 @@ task automatic test_down_in_recovery();
   end
 endtask
 
+// Writes held at a link-down ---------------------------------------------------
+
+localparam int HELD_IDS = 6;
+localparam int HELD_DOWN_MIN = 40;
+localparam int HELD_DOWN_MAX = 120;
+localparam int HELD_FILL_TIMEOUT = 20_000;
+localparam int HELD_DRAIN_TIMEOUT = 20_000;
+localparam int HELD_RECOVERY_ROUNDS = 3;
+localparam int HELD_RECOVERY_ATTEMPTS = 4;
+
+// Host knobs for these tests: AW with its W beat in the same cycle, no gaps
+function automatic void held_knobs(int side, int b_stall_percent, int max_writes);
+  if (side == 0) begin
+    host_a.aw_gap_percent = 0;
+    host_a.w_gap_percent = 0;
+    host_a.w_early_percent = 0;
+    host_a.b_stall_percent = b_stall_percent;
+    host_a.max_write_outstanding = max_writes;
+  end else begin
+    host_b.aw_gap_percent = 0;
+    host_b.w_gap_percent = 0;
+    host_b.w_early_percent = 0;
+    host_b.b_stall_percent = b_stall_percent;
+    host_b.max_write_outstanding = max_writes;
+  end
+endfunction
+
+function automatic longint unsigned held_issued(int side);
+  return (side == 0) ? host_a.writes_issued : host_b.writes_issued;
+endfunction
+
+// W beats the far memory took, and B responses it gave, for the writes of
+// host side
+function automatic longint unsigned held_far_w(int side);
+  return (side == 0) ? memory_b.w_count : memory_a.w_count;
+endfunction
+
+function automatic longint unsigned held_far_b(int side);
+  return (side == 0) ? memory_b.b_count : memory_a.b_count;
+endfunction
+
+// Writes queued at the host, and bursts whose W beats are not all taken
+function automatic int held_queued(int side);
+  return (side == 0) ? host_a.write_commands.size() : host_b.write_commands.size();
+endfunction
+
+function automatic int held_w_open(int side);
+  return (side == 0) ? host_a.w_bursts.size() : host_b.w_bursts.size();
+endfunction
+
+function automatic bit held_aw_waits(int side);
+  return (side == 0) ? (s_axi_awvalid_a && !s_axi_awready_a) :
+      (s_axi_awvalid_b && !s_axi_awready_b);
+endfunction
+
+// The B response on the port: BVALID, and BID and BRESP under it
+function automatic logic [10:0] held_b_port(int side);
+  return (side == 0) ? {s_axi_bvalid_a, s_axi_bid_a, s_axi_bresp_a} :
+      {s_axi_bvalid_b, s_axi_bid_b, s_axi_bresp_b};
+endfunction
+
+function automatic string held_ports(int side);
+  if (side == 0) begin
+    return $sformatf("AWVALID %0d AWREADY %0d WVALID %0d WREADY %0d BVALID %0d BREADY %0d",
+                     s_axi_awvalid_a, s_axi_awready_a, s_axi_wvalid_a, s_axi_wready_a,
+                     s_axi_bvalid_a, s_axi_bready_a);
+  end
+  return $sformatf("AWVALID %0d AWREADY %0d WVALID %0d WREADY %0d BVALID %0d BREADY %0d",
+                   s_axi_awvalid_b, s_axi_awready_b, s_axi_wvalid_b, s_axi_wready_b,
+                   s_axi_bvalid_b, s_axi_bready_b);
+endfunction
+
+// A write on a page the far memory answers OKAY: single-beat INCR, or with
+// max_length above 0 any burst type and INCR lengths up to max_length + 1 beats
+function automatic ura_tb_write held_write(int max_length);
+  ura_tb_write wr;
+  int burst;
+  burst = (max_length == 0) ? int'(BURST_INCR) : int'($urandom_range(0, 2));
+  wr = make_write(burst, (burst == int'(BURST_INCR)) ? int'($urandom_range(0, max_length)) : -1,
+                  int'($urandom_range(0, 4)), int'($urandom_range(0, HELD_IDS - 1)),
+                  STROBES_MIXED);
+  wr.rec.addr[47:46] = 2'b00;
+  return wr;
+endfunction
+
+// Each host holds BREADY low and offers single-beat writes until 32 are
+// outstanding with the 33rd on AWVALID, and the far memory has taken the 32.
+// It answers them with OKAY, as many as the B path takes with BREADY low.
+task automatic held_fill(string label);
+  longint unsigned far_before[SIDES], b_before[SIDES], start;
+  for (int side = 0; side < SIDES; side++) begin
+    held_knobs(side, 100, URA_AXI_OUTSTANDING + 1);
+    far_before[side] = held_far_w(side);
+    b_before[side] = held_far_b(side);
+    for (int i = 0; i <= URA_AXI_OUTSTANDING; i++) queue_write(side, held_write(0));
+  end
+  memory_a.aw_stall_percent = int'($urandom_range(0, 30));
+  memory_b.aw_stall_percent = int'($urandom_range(0, 30));
+  memory_a.w_stall_percent = int'($urandom_range(0, 30));
+  memory_b.w_stall_percent = int'($urandom_range(0, 30));
+  memory_a.b_gap_percent = int'($urandom_range(0, 30));
+  memory_b.b_gap_percent = int'($urandom_range(0, 30));
+  memory_a.max_delay = int'($urandom_range(0, 20));
+  memory_b.max_delay = int'($urandom_range(0, 20));
+  start = cycle;
+  forever begin
+    bit full;
+    full = 1;
+    for (int side = 0; side < SIDES; side++) begin
+      if (model.host_writes_outstanding(side) < int'(URA_AXI_OUTSTANDING) ||
+          held_queued(side) != 0 ||
+          held_far_w(side) - far_before[side] < longint'(URA_AXI_OUTSTANDING)) begin
+        full = 0;
+      end
+    end
+    if (full) break;
+    if (cycle - start > longint'(HELD_FILL_TIMEOUT)) begin
+      tb_fail($sformatf(
+              "%s: BREADY low, writes outstanding A %0d B %0d (queued A %0d B %0d), far memories took A %0d B %0d after %0d cycles; ports A %s, B %s",
+              label, model.host_writes_outstanding(0), model.host_writes_outstanding(1),
+              held_queued(0), held_queued(1), held_far_w(0) - far_before[0],
+              held_far_w(1) - far_before[1], HELD_FILL_TIMEOUT, held_ports(0), held_ports(1)));
+    end
+    @(posedge clk);
+  end
+  repeat (300) @(posedge clk);
+  for (int side = 0; side < SIDES; side++) begin
+    $display("cycle %0d: %s: host %s holds BREADY low with %0d writes outstanding, 33rd AW %s, far memory answered %0d",
+             cycle, label, side_name(side), model.host_writes_outstanding(side),
+             held_aw_waits(side) ? "waiting on AWVALID" : "taken",
+             held_far_b(side) - b_before[side]);
+  end
+endtask
+
+// B responses other than SLVERR that a host takes while its side is watched,
+// but for the one already on BVALID at the link-down request (held_exempt,
+// from held_b_port), which AXI holds as it is and which must come first
+bit held_watch[SIDES] = '{0, 0};
+logic [10:0] held_exempt[SIDES];
+longint unsigned held_b_seen[SIDES];
+int held_not_slverr[SIDES];
+string held_not_slverr_text[SIDES];
+
+function automatic void held_note_b(int side, logic [7:0] id, logic [1:0] resp);
+  held_b_seen[side]++;
+  if (resp == RESP_SLVERR) return;
+  if (held_b_seen[side] == 1 && held_exempt[side] == {1'b1, id, resp}) return;
+  held_not_slverr[side]++;
+  if (held_not_slverr[side] <= 4) begin
+    held_not_slverr_text[side] = {held_not_slverr_text[side],
+                                  $sformatf(" ID %0d resp %0d at cycle %0d,", id, resp, cycle)};
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (held_watch[0] && s_axi_bvalid_a && s_axi_bready_a) held_note_b(0, s_axi_bid_a, s_axi_bresp_a);
+  if (held_watch[1] && s_axi_bvalid_b && s_axi_bready_b) held_note_b(1, s_axi_bid_b, s_axi_bresp_b);
+end
+
+// One side after a link-down was requested. Once it reads DOWN, the host
+// holds BREADY low for 0 to 12 more cycles, then high, and offers 40 to 120
+// single-beat writes back to back. Every write must be answered once, with
+// SLVERR: those outstanding at the link-down, but for the response on BVALID
+// at the request (b_port), and those taken while DOWN. A write taken while
+// DOWN fails at once on any other response; a write outstanding at the
+// link-down is counted here, so that a hang is told apart from it.
+task automatic held_side_down(int side, logic [10:0] b_port, string label);
+  longint unsigned issued_before, done_before, start;
+  int held, count, delay;
+  if (side == 0) firmware_a.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+  else firmware_b.wait_state(URA_LINK_DOWN, BRINGUP_TIMEOUT);
+  if (b_port[10] && held_b_port(side) != b_port) begin
+    tb_fail($sformatf("%s: host %s: BID and BRESP changed under BVALID with BREADY low, ports %s",
+                      label, side_name(side), held_ports(side)));
+  end
+  model.okay_deadline[side] = '1;
+  held_exempt[side] = b_port;
+  held_b_seen[side] = 0;
+  held_not_slverr[side] = 0;
+  held_not_slverr_text[side] = "";
+  held_watch[side] = 1;
+  set_link_down_knobs(side, 1);
+  held = model.host_writes_outstanding(side);
+  issued_before = held_issued(side) - longint'(held);
+  done_before = model.writes_done[side];
+  count = int'($urandom_range(HELD_DOWN_MIN, HELD_DOWN_MAX));
+  delay = int'($urandom_range(0, 12));
+  repeat (delay) @(posedge clk);
+  $display("cycle %0d: %s: side %s DOWN with %0d writes outstanding%s, BREADY high and %0d writes back to back",
+           cycle, label, side_name(side), held,
+           b_port[10] ? $sformatf(", a B of ID %0d resp %0d on BVALID", b_port[9:2], b_port[1:0]) : "",
+           count);
+  held_knobs(side, 0, 1_000_000);
+  for (int i = 0; i < count; i++) queue_write(side, held_write(0));
+  start = cycle;
+  while (model.host_writes_outstanding(side) != 0 || held_queued(side) != 0 ||
+         held_w_open(side) != 0) begin
+    if (cycle - start > longint'(HELD_DRAIN_TIMEOUT)) begin
+      tb_fail($sformatf(
+              "%s: host %s with the link DOWN: %0d of %0d writes answered after %0d cycles, %0d outstanding, %0d not yet offered, ports %s",
+              label, side_name(side), model.writes_done[side] - done_before,
+              held_issued(side) - issued_before + longint'(held_queued(side)),
+              HELD_DRAIN_TIMEOUT, model.host_writes_outstanding(side), held_queued(side),
+              held_ports(side)));
+    end
+    @(posedge clk);
+  end
+  repeat (50) @(posedge clk);
+  held_watch[side] = 0;
+  if (held_not_slverr[side] != 0) begin
+    tb_fail($sformatf(
+            "%s: host %s: %0d of the %0d writes outstanding at the link-down completed without SLVERR, besides the B on BVALID at the request:%s",
+            label, side_name(side), held_not_slverr[side], held, held_not_slverr_text[side]));
+  end
+  if (model.writes_done[side] - done_before != held_issued(side) - issued_before ||
+      held_b_seen[side] != held_issued(side) - issued_before) begin
+    tb_fail($sformatf(
+            "%s: host %s issued %0d writes from the %0d outstanding at DOWN on, and took %0d B responses",
+            label, side_name(side), held_issued(side) - issued_before, held, held_b_seen[side]));
+  end
+  $display("cycle %0d: %s: host %s had %0d writes answered, %0d of them outstanding at DOWN, all with SLVERR%s",
+           cycle, label, side_name(side), held_issued(side) - issued_before, held,
+           (b_port[10] && b_port[1:0] != RESP_SLVERR) ? " but the one on BVALID" : "");
+endtask
+
+// Link-down request by requester with writes held at both hosts; both sides
+// run held_side_down
+task automatic held_down(int requester, string label);
+  logic [10:0] b_port[SIDES];
+  b_port = '{held_b_port(0), held_b_port(1)};
+  monitor_ab.stop();
+  monitor_ba.stop();
+  model.traffic_link_lost();
+  $display("cycle %0d: %s: link-down request on side %s", cycle, label, side_name(requester));
+  fork
+    begin
+      if (requester == 0) firmware_a.ura_link_down();
+      held_side_down(0, b_port[0], label);
+    end
+    begin
+      if (requester == 1) firmware_b.ura_link_down();
+      held_side_down(1, b_port[1], label);
+    end
+  join
+endtask
+
+// Link up again: the held writes of a second fill complete with OKAY once
+// BREADY comes back, and writes of every burst type land at the far memory
+task automatic held_link_back(string label);
+  longint unsigned slverr_before[SIDES], issued_before[SIDES], done_before[SIDES];
+  model.okay_deadline[0] = '1;
+  model.okay_deadline[1] = '1;
+  model.flush_wire();
+  model.flush_manager();
+  set_link_down_knobs(0, 0);
+  set_link_down_knobs(1, 0);
+  model.traffic_link_back();
+  heal_all();
+  set_rate(1);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  for (int side = 0; side < SIDES; side++) begin
+    slverr_before[side] = model.slverr_writes[side];
+    issued_before[side] = held_issued(side);
+    done_before[side] = model.writes_done[side];
+  end
+  held_fill({label, ", after link-up"});
+  for (int side = 0; side < SIDES; side++) begin
+    held_knobs(side, int'($urandom_range(0, 20)), int'(URA_AXI_OUTSTANDING));
+    for (int i = 0; i < 40; i++) queue_write(side, held_write(15));
+  end
+  drain(DRAIN_TIMEOUT);
+  for (int side = 0; side < SIDES; side++) begin
+    if (model.slverr_writes[side] != slverr_before[side] ||
+        model.writes_done[side] - done_before[side] != held_issued(side) - issued_before[side]) begin
+      tb_fail($sformatf(
+              "%s: after link-up host %s issued %0d writes and saw %0d B responses, %0d of them SLVERR",
+              label, side_name(side), held_issued(side) - issued_before[side],
+              model.writes_done[side] - done_before[side],
+              model.slverr_writes[side] - slverr_before[side]));
+    end
+  end
+  $display("cycle %0d: %s: after link-up %0d and %0d writes completed at hosts A and B",
+           cycle, label, held_issued(0) - issued_before[0], held_issued(1) - issued_before[1]);
+endtask
+
+// 16 lanes, FEC on, MARKER_INTERVAL 32. Each host holds BREADY low until 32
+// single-beat writes over 6 IDs are outstanding, the 33rd on AWVALID, and the
+// far memory has taken them and answered with OKAY. A random side requests
+// link-down. Each side, once DOWN, must complete the 32 with SLVERR (but for
+// the B already on BVALID) and, with BREADY high, 40 to 120 single-beat
+// writes offered back to back, each once, with SLVERR. After the next link-up
+// 32 writes are held again and then complete with OKAY, and 40 more of every
+// burst type land at the far memory.
+task automatic test_down_writes_full();
+  int requester;
+  set_marker_interval(32);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  held_fill("held writes");
+  requester = int'($urandom_range(0, 1));
+  held_down(requester, "held writes");
+  held_link_back("held writes");
+  traffic_summary();
+endtask
+
+// As down_writes_full, but the link-down request meets a recovery started by
+// a link-up request or a lane failure: at the first poll with a side out of
+// ACTIVE, with both out, or with one in DESKEW or CONFIG. A recovery that
+// ends before that is followed by another. TRAIN_TIMEOUT is 20,000, so a side
+// left training reaches DOWN by it.
+task automatic test_down_writes_recovery();
+  int targets[3] = '{0, 1, 2};
+  errors_expected = 1;
+  write_both(REG_TRAIN_TIMEOUT, 32'(DOWN_RECOVERY_TRAIN_TIMEOUT));
+  set_marker_interval(32);
+  lanes_bring_up(16, 2'b11, URA_FEC_SSC3);
+  targets.shuffle();
+  for (int round = 0; round < HELD_RECOVERY_ROUNDS; round++) begin
+    int starter, requester, target, attempt;
+    bit lane_event, seen, met;
+    ura_link_state_e states[SIDES];
+    logic [URA_APB_DATA_BITS-1:0] irq_status;
+    longint unsigned start;
+    string label, event_name;
+    label = $sformatf("round %0d", round);
+    held_fill(label);
+
+    // Recoveries until one is caught at the round's target; the last
+    // attempt takes any side out of ACTIVE
+    target = targets[round];
+    met = 0;
+    for (attempt = 0; attempt < HELD_RECOVERY_ATTEMPTS && !met; attempt++) begin
+      starter = int'($urandom_range(0, 1));
+      lane_event = (attempt == 0) && 1'($urandom_range(0, 1));
+      if (attempt == HELD_RECOVERY_ATTEMPTS - 1) target = 0;
+      event_name = lane_event ? string'("lane failure") : string'("link-up request");
+      if (lane_event) fail_random_lanes(starter, 1);
+      else if (starter == 0) firmware_a.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      else firmware_b.ura_link_up(16, 2'b11, URA_FEC_SSC3);
+      seen = 0;
+      start = cycle;
+      forever begin
+        fork
+          firmware_a.link_state(states[0]);
+          firmware_b.link_state(states[1]);
+        join
+        if (states[0] == URA_LINK_DOWN || states[1] == URA_LINK_DOWN) begin
+          tb_fail($sformatf("%s: states %0d and %0d during a recovery, no DOWN asked for", label,
+                            states[0], states[1]));
+        end
+        if (states[0] != URA_LINK_ACTIVE || states[1] != URA_LINK_ACTIVE) seen = 1;
+        else if (seen) break;
+        if ((target == 0 && seen) ||
+            (target == 1 && states[0] != URA_LINK_ACTIVE && states[1] != URA_LINK_ACTIVE) ||
+            (target == 2 && (states[0] inside {URA_LINK_DESKEW, URA_LINK_CONFIG} ||
+                             states[1] inside {URA_LINK_DESKEW, URA_LINK_CONFIG}))) begin
+          met = 1;
+          break;
+        end
+        if (cycle - start > 100_000) begin
+          tb_fail($sformatf("%s: no side left ACTIVE within 100,000 cycles", label));
+        end
+      end
+      $display("cycle %0d: %s, attempt %0d: %s on side %s, states A %s B %s, target %0d %s",
+               cycle, label, attempt, event_name, side_name(starter), states[0].name(),
+               states[1].name(), target, met ? string'("met") : string'("missed"));
+    end
+    if (!met) tb_fail($sformatf("stimulus: %s: no recovery caught in %0d attempts", label, attempt));
+
+    requester = int'($urandom_range(0, 1));
+    held_down(requester, $sformatf("%s, DOWN in states A %s B %s", label, states[0].name(),
+                                   states[1].name()));
+    for (int side = 0; side < SIDES; side++) begin
+      fw_read(side, REG_IRQ_STATUS, irq_status);
+      if (irq_status[0]) tb_fail($sformatf("side %s raised IRQ_STATUS.PROTOCOL_ERROR", side_name(side)));
+      if (!irq_status[1]) begin
+        tb_fail($sformatf("%s: side %s reads DOWN with IRQ_STATUS.LINK_DOWN clear", label,
+                          side_name(side)));
+      end
+    end
+    held_link_back(label);
+  end
+  traffic_summary();
+endtask
+
 // Marker interval at its bounds ------------------------------------------------
 
 // Traffic of every kind both ways at a random lane rate, then a lane failure
@@ -1440,16 +1824,18 @@ function automatic bit stress_has(string name);
                       "down_in_recovery", "marker_interval_bounds", "width_cap_change",
                       "csr_byte_strobes", "stream_chunk_bounds", "axi_responses",
                       "traffic_while_training", "train_timeout_bounds", "marker_err_limit",
-                      "csr_back_to_back", "latency_stream_second_slot"};
+                      "csr_back_to_back", "latency_stream_second_slot", "down_writes_full",
+                      "down_writes_recovery"};
 endfunction
 
 function automatic void stress_setup(string name);
   watchdog_limit = 6_000_000;
-  if (name inside {"csr_byte_strobes", "marker_err_limit", "csr_back_to_back"}) custom_link_up = 1;
+  if (name inside {"csr_byte_strobes", "marker_err_limit", "csr_back_to_back",
+                   "down_writes_full"}) custom_link_up = 1;
   if (name == "width_cap_change") set_reversed(1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)));
-  if (name inside {"down_in_recovery", "marker_interval_bounds", "width_cap_change",
-                   "traffic_while_training", "train_timeout_bounds", "retry_timer_bounds",
-                   "all_ready_stall"}) begin
+  if (name inside {"down_in_recovery", "down_writes_recovery", "marker_interval_bounds",
+                   "width_cap_change", "traffic_while_training", "train_timeout_bounds",
+                   "retry_timer_bounds", "all_ready_stall"}) begin
     custom_link_up = 1;
     monitor_ab.exits_allowed = 1;
     monitor_ba.exits_allowed = 1;
@@ -1460,6 +1846,8 @@ endfunction
 `URA_TEST(credit_weight_bounds)
 `URA_TEST_THEN(retry_timer_bounds, check_recoveries)
 `URA_TEST(down_in_recovery)
+`URA_TEST(down_writes_full)
+`URA_TEST(down_writes_recovery)
 `URA_TEST_THEN(marker_interval_bounds, check_recoveries)
 `URA_TEST_THEN(width_cap_change, check_recoveries)
 `URA_TEST(csr_byte_strobes)
