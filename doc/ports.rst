@@ -51,6 +51,8 @@ When ``lan_all_down`` rises, every read outstanding at that moment, and every
 read accepted while it stays high, is finished with SLVERR on each of its
 remaining beats and RLAST on its last beat. The R data of these beats is zero.
 A beat already on RVALID when the link goes down is still delivered as it is.
+A beat waiting behind it in the output register slice is turned into an
+SLVERR beat with zero data.
 A burst that had delivered some beats before the link went down is finished
 before any other burst is started, so the host sees no extra interleaving.
 Reads finished this way keep their place in the per-ID order, and R records
@@ -91,7 +93,9 @@ register. A write counts as outstanding from its AW handshake to its B
 handshake, and at 32 outstanding writes AWREADY is held low.
 
 When ``lan_all_down`` rises, every outstanding write, and every write accepted
-while it stays high, is finished with an SLVERR response. We keep taking the
+while it stays high, is finished with an SLVERR response. A response already
+on BVALID is still delivered as it is, and one waiting behind it in the output
+register slice is turned into SLVERR. We keep taking the
 W beats those writes still owe and drop them, also after the link is up
 again. A write waits for the W bursts still open ahead of it, its own
 included. The table loads that number when the AW is taken and counts it down

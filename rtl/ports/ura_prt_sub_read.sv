@@ -39,6 +39,8 @@ module ura_prt_sub_read
 );
 
   localparam int unsigned COUNT_BITS = $clog2(URA_AXI_OUTSTANDING + 1);
+  localparam ura_r_rec_t R_MARK_MASK = '{last: 1'b0, resp: '1, id: '0, data: '1};
+  localparam ura_r_rec_t R_MARK_DATA = '{last: 1'b0, resp: URA_RESP_SLVERR, id: '0, data: '0};
 
   ura_addr_rec_t ar_rec;
   logic ar_slice_ready;
@@ -149,14 +151,17 @@ module ura_prt_sub_read
   assign r_slice_rec = drain_valid ? r_drain_rec : vc_prt_r_rec_r6;
   assign r_load = r_slice_valid && r_slice_ready;
 
-  // R output register
+  // R output register. A beat of the old link waiting behind RVALID at the
+  // link-down turns into an SLVERR beat with zero data.
   ura_prt_skid #(
       .WIDTH($bits(ura_r_rec_t)),
-      .FLUSH_MAIN(1'b0)
+      .FLUSH_MARK(1'b1),
+      .MARK_MASK(R_MARK_MASK),
+      .MARK_DATA(R_MARK_DATA)
   ) u_r_slice (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(1'b0),
+      .flush(lan_all_down),
       .in_valid(r_slice_valid),
       .in_ready(r_slice_ready),
       .in_data(r_slice_rec),

@@ -48,6 +48,8 @@ module ura_prt_sub_write
   localparam int unsigned DEPTH = URA_AXI_OUTSTANDING;
   localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
+  localparam ura_b_rec_t B_MARK_MASK = '{resp: '1, id: '0};
+  localparam ura_b_rec_t B_MARK_DATA = '{resp: URA_RESP_SLVERR, id: '0};
 
   ura_addr_rec_t aw_rec;
   ura_w_rec_t w_rec;
@@ -222,13 +224,17 @@ module ura_prt_sub_write
   assign b_slice_rec = drain_valid ? b_drain_rec : vc_prt_b_rec_r6;
   assign b_load = b_slice_valid && b_slice_ready;
 
+  // A response of the old link waiting behind BVALID at the link-down turns
+  // into SLVERR, like every other write outstanding then
   ura_prt_skid #(
       .WIDTH($bits(ura_b_rec_t)),
-      .FLUSH_MAIN(1'b0)
+      .FLUSH_MARK(1'b1),
+      .MARK_MASK(B_MARK_MASK),
+      .MARK_DATA(B_MARK_DATA)
   ) u_b_slice (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(1'b0),
+      .flush(lan_all_down),
       .in_valid(b_slice_valid),
       .in_ready(b_slice_ready),
       .in_data(b_slice_rec),
