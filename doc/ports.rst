@@ -327,7 +327,13 @@ reset. One case holds back the scheduler's response to a single write while
 40 later writes of other IDs complete, more than the table holds, then takes
 the link down. The held write and the writes taken while down must each get
 exactly one SLVERR response, and scheduler responses must flow again once the
-link is back. W beats are offered before their AW to check that they wait.
+link is back. Another case holds RREADY and BREADY low with two scheduler
+records in each output register as the link goes down, and checks that the
+records on RVALID and BVALID leave unchanged while the ones behind them and
+every beat and response still owed come out as SLVERR (R beats with zero data,
+ID and RLAST kept), and that reads and writes complete with OKAY once the link
+is back.
+W beats are offered before their AW to check that they wait.
 Bursts use every type with legal lengths (a WRAP burst has 2, 4, 8 or 16
 beats, and a few INCR bursts have 256) and sizes from 1 to 16 bytes with
 random strobes.

@@ -237,6 +237,8 @@ module tb_ports;
   bit sub_traffic_on;
   bit mgr_traffic_on;
   bit vc_r_hold;
+  bit host_r_hold;
+  bit host_b_hold;
   bit mem_ar_hold;
   bit mem_r_hold;
   int unsigned vc_r_release;
@@ -256,6 +258,20 @@ module tb_ports;
   bit vc_r_valid;
   int unsigned vc_r_index;
   int unsigned slverr_beats;
+
+  // Link-down edge, and whether the beat or response on RVALID or BVALID
+  // then may still leave as it is
+  bit down_before;
+  bit down_rose;
+  bit r_as_is;
+  bit b_as_is;
+
+  // Response records at the scheduler and the host, kept while log_on is set
+  bit log_on;
+  ura_r_rec_t vc_r_log[$];
+  ura_r_rec_t host_r_log[$];
+  ura_b_rec_t vc_b_log[$];
+  ura_b_rec_t host_b_log[$];
 
   // Manager side, the scheduler model in front and the memory behind
   ura_addr_rec_t mgr_ar;
@@ -324,6 +340,8 @@ module tb_ports;
     vc_expect_ar.delete();
     vc_owed.delete();
     vc_r_valid   = 1'b0;
+    r_as_is = 1'b0;
+    b_as_is = 1'b0;
     mgr_ar_valid = 1'b0;
     mem_expect_ar.delete();
     mem_bursts.delete();
@@ -356,12 +374,16 @@ module tb_ports;
       burst = host_pending[s_axi_rid][0];
       if (s_axi_rresp == RESP_SLVERR) begin
         check(burst.down_seen, "SLVERR on a read that never saw the link down");
+        check(s_axi_rdata == '0, "SLVERR beat with data");
         burst.err_seen = 1'b1;
         slverr_beats++;
       end else begin
         check(s_axi_rresp == RESP_OKAY && !burst.err_seen, "OKAY beat after SLVERR in a burst");
+        check(!burst.down_seen || r_as_is, "OKAY beat of a read that saw the link down");
         check(s_axi_rdata == beat_data(burst.addr, burst.beat), "R data");
       end
+      if (log_on) host_r_log.push_back('{s_axi_rlast, s_axi_rresp, s_axi_rid, s_axi_rdata});
+      r_as_is = 1'b0;
       check(s_axi_rlast == (burst.beat == burst.len), "RLAST position");
       burst.beat++;
       if (s_axi_rlast) begin
@@ -390,6 +412,7 @@ module tb_ports;
 
     // Scheduler hands over an R record
     if (vc_r_valid && prt_vc_r_ready_r6) begin
+      if (log_on) vc_r_log.push_back(vc_prt_r_rec_r6);
       vc_owed[vc_r_index].beat++;
       if (vc_owed[vc_r_index].beat > vc_owed[vc_r_index].len) begin
         vc_owed.delete(vc_r_index);
@@ -449,8 +472,10 @@ module tb_ports;
       mgr_delivered++;
     end
 
-    // Link down clears the scheduler and its queues, old bursts are stale
+    // Link down clears the scheduler and its queues, old bursts are stale.
+    // Only the beat on RVALID at the edge may still leave with OKAY.
     if (lan_all_down) begin
+      if (down_rose) r_as_is = s_axi_rvalid && !s_axi_rready;
       foreach (host_pending[i, j]) host_pending[i][j].down_seen = 1'b1;
       vc_expect_ar.delete();
       vc_owed.delete();
@@ -488,7 +513,7 @@ module tb_ports;
     s_axi_arprot = host_ar.attr.prot;
     s_axi_arqos = host_ar.attr.qos;
     s_axi_arregion = host_ar.attr.region;
-    s_axi_rready = chance(ready_percent);
+    s_axi_rready = !host_r_hold && chance(ready_percent);
 
     // Scheduler model on the subordinate side
     vc_prt_ar_ready_t1 = chance(ready_percent);
@@ -672,10 +697,12 @@ module tb_ports;
         wr_drive();
         msg_drive();
         #1;
+        down_rose = lan_all_down && !down_before;
         agents_sample();
         wr_sample();
         msg_sample();
       end
+      down_before = lan_all_down;
     end
   end
 
@@ -874,7 +901,10 @@ module tb_ports;
         host_b_slverr++;
       end else begin
         check(s_axi_bresp == RESP_OKAY, "B response");
+        check(!write.down_seen || b_as_is, "OKAY response to a write that saw the link down");
       end
+      if (log_on) host_b_log.push_back('{s_axi_bresp, s_axi_bid});
+      b_as_is = 1'b0;
       host_wr_outstanding--;
     end
 
@@ -908,6 +938,7 @@ module tb_ports;
 
     // Scheduler hands over a B record
     if (vc_b_valid && prt_vc_b_ready_r6) begin
+      if (log_on) vc_b_log.push_back(vc_prt_b_rec_r6);
       vc_writes.delete(vc_b_index);
       if (vc_b_hold && vc_b_release != 0) vc_b_release--;
       vc_b_valid = 1'b0;
@@ -990,8 +1021,9 @@ module tb_ports;
       mgr_b_delivered++;
     end
 
-    // Link down
+    // Link down, only the response on BVALID at the edge may still be OKAY
     if (lan_all_down) begin
+      if (down_rose) b_as_is = s_axi_bvalid && !s_axi_bready;
       foreach (host_writes[i]) host_writes[i].down_seen |= host_writes[i].aw_done;
       vc_expect_aw.delete();
       vc_expect_w.delete();
@@ -1050,7 +1082,7 @@ module tb_ports;
       s_axi_wstrb = beat_strb(host_writes[host_w_index].addr, host_w_beat);
       s_axi_wlast = (host_w_beat == host_writes[host_w_index].len);
     end
-    s_axi_bready = chance(ready_percent);
+    s_axi_bready = !host_b_hold && chance(ready_percent);
 
     // Scheduler model on the subordinate side
     vc_prt_aw_ready_t1 = chance(ready_percent);
@@ -1863,6 +1895,157 @@ module tb_ports;
     check(host_b_slverr == slverr_before + 5, "OKAY responses after the link is back");
   endtask
 
+  // RREADY and BREADY are held low with two scheduler records in each output
+  // register when the link goes down. The record on RVALID or BVALID leaves as
+  // it is, the one behind it as SLVERR (an R beat with zero data), and every
+  // other beat or response still owed is SLVERR.
+  task automatic test_down_with_responses_waiting();
+    ura_addr_rec_t read;
+    write_t write;
+    ura_r_rec_t first_r;
+    ura_r_rec_t second_r;
+    ura_b_rec_t first_b;
+    ura_b_rec_t second_b;
+    int unsigned beats_owed;
+    int unsigned reads_owed;
+    int unsigned lasts;
+    int unsigned complete;
+    int unsigned slverr_before;
+    int unsigned b_slverr_before;
+    int unsigned issued_before;
+    int unsigned wr_issued_before;
+    int unsigned waited;
+
+    // Three reads and four writes reach the scheduler, which answers none yet
+    ready_percent = 100;
+    vc_r_hold = 1'b1;
+    vc_r_release = 0;
+    vc_b_hold = 1'b1;
+    vc_b_release = 0;
+    for (int i = 0; i < 4; i++) begin
+      write = random_write();
+      write.id = 8'(i);
+      write.len = i % 2;
+      host_writes.push_back(write);
+    end
+    for (int i = 0; i < 3; i++) begin
+      read = random_ar(0);
+      read.attr.id = 8'(i);
+      read.attr.burst = 2'd1;
+      read.attr.len = 8'(i + 1);
+      waited = 0;
+      while (host_ar_valid && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+      host_ar = read;
+      host_ar_valid = 1'b1;
+    end
+    waited = 0;
+    complete = 0;
+    while ((vc_owed.size() != 3 || complete != 4) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+      complete = 0;
+      foreach (vc_writes[i]) complete += int'(vc_writes[i].beats > vc_writes[i].len);
+    end
+    check(vc_owed.size() == 3 && complete == 4, "reads and writes waiting at the scheduler");
+
+    // The host stops taking responses and the scheduler fills both registers
+    host_r_hold = 1'b1;
+    host_b_hold = 1'b1;
+    vc_r_log.delete();
+    host_r_log.delete();
+    vc_b_log.delete();
+    host_b_log.delete();
+    log_on = 1'b1;
+    vc_r_hold = 1'b0;
+    vc_b_hold = 1'b0;
+    waited = 0;
+    while ((vc_r_log.size() < 2 || vc_b_log.size() < 2) && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (5) @(negedge clk);
+    check(vc_r_log.size() == 2 && s_axi_rvalid && !prt_vc_r_ready_r6, $sformatf(
+          "R output register full, %0d beats taken", vc_r_log.size()));
+    check(vc_b_log.size() == 2 && s_axi_bvalid && !prt_vc_b_ready_r6, $sformatf(
+          "B output register full, %0d responses taken", vc_b_log.size()));
+    first_r = vc_r_log[0];
+    first_b = vc_b_log[0];
+    second_r = vc_r_log[1];
+    second_r.resp = RESP_SLVERR;
+    second_r.data = '0;
+    second_b = vc_b_log[1];
+    second_b.resp = RESP_SLVERR;
+    beats_owed = 0;
+    foreach (host_pending[i, j]) beats_owed += host_pending[i][j].len + 1 - host_pending[i][j].beat;
+    reads_owed = host_outstanding;
+    slverr_before = slverr_beats;
+    b_slverr_before = host_b_slverr;
+
+    // Link down, the records on the outputs stay as they are
+    @(negedge clk);
+    lan_all_down = 1'b1;
+    repeat (3) @(negedge clk);
+    check(s_axi_rvalid && ura_r_rec_t'({s_axi_rlast, s_axi_rresp, s_axi_rid, s_axi_rdata})
+          == first_r, "beat on RVALID changed at the link-down");
+    check(s_axi_bvalid && ura_b_rec_t'({s_axi_bresp, s_axi_bid}) == first_b,
+          "response on BVALID changed at the link-down");
+    host_r_hold = 1'b0;
+    host_b_hold = 1'b0;
+    wait_quiet("responses waiting at a link-down");
+    log_on = 1'b0;
+
+    check(host_r_log.size() == beats_owed, $sformatf(
+          "R beats after the link-down: %0d, expected %0d", host_r_log.size(), beats_owed));
+    check(host_r_log[0] == first_r, "beat on RVALID at the link-down");
+    check(host_r_log[1] == second_r, $sformatf(
+          "beat behind RVALID at the link-down: resp %0d id %0d last %0d",
+          host_r_log[1].resp,
+          host_r_log[1].id,
+          host_r_log[1].last
+          ));
+    lasts = 0;
+    foreach (host_r_log[i]) begin
+      lasts += int'(host_r_log[i].last);
+      if (i > 0) begin
+        check(host_r_log[i].resp == RESP_SLVERR && host_r_log[i].data == '0,
+              "beat after the link-down");
+      end
+    end
+    check(lasts == reads_owed && slverr_beats - slverr_before == beats_owed - 1,
+          "reads finished after the link-down");
+    check(host_b_log.size() == 4, $sformatf(
+          "B responses after the link-down: %0d", host_b_log.size()));
+    check(host_b_log[0] == first_b, "response on BVALID at the link-down");
+    check(host_b_log[1] == second_b, $sformatf(
+          "response behind BVALID at the link-down: resp %0d id %0d",
+          host_b_log[1].resp,
+          host_b_log[1].id
+          ));
+    check(host_b_log[2].resp == RESP_SLVERR && host_b_log[3].resp == RESP_SLVERR
+          && host_b_slverr - b_slverr_before == 3, "responses after the link-down");
+
+    // Link back, reads and writes complete with OKAY
+    @(negedge clk);
+    lan_all_down = 1'b0;
+    ready_percent = 70;
+    slverr_before = slverr_beats;
+    b_slverr_before = host_b_slverr;
+    issued_before = host_issued;
+    wr_issued_before = host_wr_issued;
+    sub_traffic_on = 1'b1;
+    wr_traffic_on = 1'b1;
+    repeat (150) @(negedge clk);
+    sub_traffic_on = 1'b0;
+    wr_traffic_on = 1'b0;
+    wait_quiet("traffic after responses waited at a link-down");
+    check(host_issued > issued_before && host_wr_issued > wr_issued_before
+          && slverr_beats == slverr_before && host_b_slverr == b_slverr_before,
+          "reads and writes after the link is back");
+  endtask
+
   // Link goes down with every read slot in use and the scheduler silent
   task automatic test_down_with_reads_outstanding();
     int unsigned slverr_before;
@@ -2114,6 +2297,9 @@ module tb_ports;
     ready_percent = 70;
     sub_len_max = 7;
     vc_r_hold = 1'b0;
+    host_r_hold = 1'b0;
+    host_b_hold = 1'b0;
+    log_on = 1'b0;
     mem_ar_hold = 1'b0;
     mem_r_hold = 1'b0;
     mem_b_hold = 1'b0;
@@ -2190,6 +2376,7 @@ module tb_ports;
     @(negedge clk);
     lan_all_down = 1'b0;
     run_traffic(3000, 1'b0);
+    test_down_with_responses_waiting();
     test_outstanding_bound();
     test_down_with_reads_outstanding();
     test_write_bound();
