@@ -184,12 +184,17 @@ module ura_prt_track_checker
 
   // W bursts close in allocation order, and a new write waits for every one
   // still open after this cycle and its own
-  a_track_w_done :
-  assert property (@(posedge clk) disable iff (!rst_n) w_done |-> WAIT_W && w_open_found);
+  if (WAIT_W) begin : g_wait_w
+    a_track_w_done :
+    assert property (@(posedge clk) disable iff (!rst_n) w_done |-> w_open_found);
 
-  a_track_w_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && WAIT_W |-> alloc_w_open == w_open_count - COUNT_BITS'(w_done) + 1'b1);
+    a_track_w_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid |-> alloc_w_open == w_open_count - COUNT_BITS'(w_done) + 1'b1);
+  end else begin : g_no_wait_w
+    a_track_no_w_done :
+    assert property (@(posedge clk) disable iff (!rst_n) !w_done);
+  end
 
   a_track_retire_w_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
