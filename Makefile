@@ -260,12 +260,12 @@ GLS_DIR = $(BUILD)/gls/tb$(GLS_SUFFIX)
 # file of the ura_prs netlist held 3.5 GB in the compiler for over 12 minutes
 GLS_VL_LIB = $(filter-out --binary --timing,$(VL_BASE)) --cc --build --output-groups 0 $(call opt_flags,$(GLS_OPT_CFLAGS))
 
-$(GLS_SPLIT)/ura_top.v: $(GLS_NETLIST)
-	mkdir -p $(dir $@)
-	awk -v dir=$(dir $@) '/^module /{ name = $$2; sub(/\(.*/, "", name); out = dir name ".v" } \
+# One awk run writes every module file, so they are one grouped target and a
+# new netlist rebuilds every unit library
+$(GLS_SPLIT)/ura_top.v $(addprefix $(GLS_SPLIT)/,$(addsuffix .v,$(GLS_KEEP))) &: $(GLS_NETLIST)
+	mkdir -p $(GLS_SPLIT)
+	awk -v dir=$(GLS_SPLIT)/ '/^module /{ name = $$2; sub(/\(.*/, "", name); out = dir name ".v" } \
 		out != "" { print > out } /^endmodule/ { close(out); out = "" }' $<
-
-$(addprefix $(GLS_SPLIT)/,$(addsuffix .v,$(GLS_KEEP))): $(GLS_SPLIT)/ura_top.v
 
 define GLS_LIB
 $(GLS_LIB_DIR)/$(1)/$(1)_gates.v: $(call gls_source,$(1)) $(GLS_YS_CELLS) $(GLS_FLOPS)

@@ -20,7 +20,7 @@ The first copies the working tree's ``rtl/`` into a scratch folder and
 synthesizes that copy, so edits made during the run cannot mix two versions of
 a file into one netlist. The second takes the RTL of a commit instead, which is
 what we use when the working tree is in the middle of an edit. The run on
-``a357bcf`` took 30 minutes, and one on ``57fb064`` took 89 on a machine at a
+``a31b656`` took 31 minutes, and one on ``57fb064`` took 89 on a machine at a
 load of 5 to 15, of which the Yosys step took 74 on one core (ABC 47 of them)
 with at most 3.2 GB. The third
 synthesizes one unit on its own, read from ``rtl/common/common.f`` and the
@@ -1069,9 +1069,9 @@ The runs below map the cells in Yosys as described in `Building a netlist
 model`_. The ``ura_ports`` and ``ura_rty`` netlists come from
 ``make -C syn netlist TOP=<unit>`` on commit ``4ec78a3``. Times are wall clock
 on the shared machine, at a load of 13 to 22 on 8 cores, and memory is the
-largest single process. The whole-design rows ran on ``a357bcf`` beside two
-testbench builds, and their memory was not recorded. Every run is seed 1 unless the
-table says otherwise.
+largest single process. The whole-design rows ran on ``a31b656``, the reset
+check beside a CI run, and their memory was not recorded. Every run is seed 1
+unless the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1090,17 +1090,17 @@ table says otherwise.
      - pass
      - 4 min 28 s with the library, 2.0 GB
    * - ``make gls-x``
-     - ``ura_top`` of ``a357bcf`` (745,420 cells), Icarus, cells not mapped
+     - ``ura_top`` of ``a31b656`` (748,048 cells), Icarus, cells not mapped
      - pass, 7,164 checks over 398 cycles, none unknown
-     - 1 min 38 s
+     - 1 min 51 s
    * - the same with ``+no_reset``
-     - ``ura_top`` of ``a357bcf``
+     - ``ura_top`` of ``a31b656``
      - fails as it must, 6,368 of 7,164 checks unknown
      - run only
    * - ``make gls``, ``read_single``
-     - ``ura_top`` of ``a357bcf``, both adapters, every unit mapped
+     - ``ura_top`` of ``a31b656``, both adapters, every unit mapped
      - pass
-     - 10 min wall with the seven libraries on three jobs
+     - 8 min 6 s wall with the seven libraries on six jobs
 
 The library build of ``ura_ports`` took 7 min 9 s. Yosys took 1 min 56 s and
 3.4 GB, and Verilator 5 min 4 s and 2.2 GB, of which 38 s went to
@@ -1236,16 +1236,16 @@ mapping. ``read_single`` is the only test that ran on any netlist.
 What was not run
 ----------------
 
-The whole design was last synthesized by ``make synth`` on ``a357bcf``, the
-RTL of this tree. It has 745,420 cells, 53,851 flops and 33 macros, and after
-repair buffering no path fails. The worst is +0.763 ns from ``s_axis_tkeep``
-into the stream input FIFOs (26 levels), then ``m_axis_tready`` into the
-stream output at +2.460 ns. As buffered, ``ura_ports`` is at +0.763 ns,
-``ura_vc`` +6.772, ``ura_fmt`` +6.171, ``ura_prs`` +4.820, ``ura_itg``
-+5.642, ``ura_rty`` +6.788, ``ura_lan`` +4.729 and the output ports +4.629.
+The whole design was last synthesized by ``make synth`` on ``a31b656``, the
+RTL of this tree. It has 748,048 cells, 53,851 flops and 33 macros, and after
+repair buffering no path fails. The worst is +1.048 ns from ``s_axis_tkeep``
+into the stream input FIFOs (20 levels), then ``m_axis_tready`` into the
+stream output at +2.193 ns. As buffered, ``ura_ports`` is at +1.048 ns,
+``ura_vc`` +6.772, ``ura_fmt`` +6.133, ``ura_prs`` +4.820, ``ura_itg``
++5.642, ``ura_rty`` +6.788, ``ura_lan`` +4.729 and the output ports +4.632.
 The inputs of the CONFIG part tracker have +6.550 ns from ``phy_rx_data``.
-The worst data hold slack at the fast corner is +0.075 ns (a flop of the
-subordinate read tracker), so the SRAM pins do not fail hold before layout.
+The worst data hold slack at the fast corner is +0.077 ns (a flop of a lanes
+receive lane), so the SRAM pins do not fail hold before layout.
 The ``rst_n`` removal slack is +0.254 ns and its recovery slack +2.926 ns.
 The reset check (``make gls-x``) and ``read_single`` with every unit a
 netlist in both adapters (``make gls``) passed on that netlist.

@@ -160,21 +160,21 @@ coverage, formal and mutants, printing the wall and CPU time of each step.
 | damaged flits corrected without replay at a bit error rate of 1e-5 | at least 99% | 100.00% of 1,109 (seed 1) and of 1,105 (seed 2) in the default build; in the dense build, before the lanes lock hold and the stream slice, 100.00% of 1,108 and 99.82% of 1,105; none lost, duplicated or reordered | `make test TEST=ber_1e5 SEED=1` |
 | stream goodput, 1 KB and 4 KB packets, 0.512 and 2.048 Gb/s, FEC on and off, one way and both ways, 16 / 8 / 4 lanes | at least 95% of payload capacity | 95.8% to 97.7% / 95.8% to 97.8% / 95.6% to 97.7% over every configuration, default and dense builds | `make test TEST=stream_goodput_16 SEED=1` (`_8`, `_4`) |
 | stream goodput, 64 and 256-byte packets (reported only) | none | from 81.8% (64 bytes) to about 94% (256 bytes) | `make test TEST=stream_goodput_16 SEED=1` |
-| regression, the gate | every test passes or is a listed known issue | 110 runs: 109 passed and `latency_all_kinds` on the sequenced build failed as its listed known issue; every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense (SRAM macro models) and sequenced builds; 409 s wall and 2,529 s CPU with the builds, in a `.ci/run` from a fresh clone with an empty HOME on `fbba69b` | `make test` |
-| regression, every seed on the three full builds | every test passes or is a listed known issue | on `76bb45a` (the RTL of this tree, before `config_stuck_variants` was added): 321 runs, 319 passed. `down_in_recovery` seed 2 in the dense build failed (three writes of host B offered while DOWN never complete) and fails the same way on the RTL before the CONFIG part-follow rule, so it is listed as a known issue. `py_check_gf` failed for a missing Python package on this machine and passed when run again with it. `config_stuck_variants` passed on seeds 1 and 2 in the default build on its own | `make regress` |
-| line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.37% of lines and 99.59% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches), the lanes 100% of both; all 28 cover points and their bins hit. Measured in the `.ci/run` on `fbba69b` (89 runs) | `make coverage` |
-| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 196 s wall and 499 s CPU in the `.ci/run` on `fbba69b`, beside the mutants | `make formal` |
-| mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the `.ci/run` on `fbba69b`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
+| regression, the gate | every test passes or is a listed known issue | 119 runs: 118 passed and `latency_all_kinds` on the sequenced build failed as its listed known issue; every unit testbench and the field check on seed 1, every top-level test once on the default build and the format tests on the dense (SRAM macro models) and sequenced builds; 350 s wall and 2,255 s CPU with the builds, in a `.ci/run` from a fresh clone with an empty HOME on `587c45e` | `make test` |
+| regression, every seed on the three full builds | every test passes or is a listed known issue | on `a31b656` (the RTL of this tree): 340 runs, 338 passed, `latency_all_kinds` on the sequenced build failed as its listed known issue, and `py_check_gf` failed for a missing Python package on this machine and passed when run again with it; 17 min 39 s wall on 4 jobs beside a whole-design synthesis. The later output-register case of the ports unit testbench and the tracker checker's split of its W burst assertions passed on seeds 1 and 2 of `make unit UNIT=ports` | `make regress` |
+| line and branch coverage of `rtl/`, per unit, and the cover points of the test plan | at least 90%, every cover point hit | every unit at or above 90%: total 99.38% of lines and 99.59% of branches, lowest the formatter (96.39% of lines) and retry (96.00% of branches), the lanes 100% of both; all 31 cover points and their bins hit. Measured in the `.ci/run` on `587c45e` (96 runs) | `make coverage` |
+| formal proofs | every proof passes, bounded ones with their depth | 15 tasks, all passed in one run: 14 by k-induction (the M25 miter, the credit response service and the stream ring at its built 128 bytes among them) and the retry cover task at depth 20; 175 s wall and 499 s CPU in the `.ci/run` on `587c45e`, beside the mutants | `make formal` |
+| mutants (deliberate test bugs, each applied to a copy) | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 30 rows: 27 killed by their tests, 3 proved equivalent (M21 and M29 with eqy, M25 by `make formal`), none waived, in the `.ci/run` on `587c45e`; M07, M11 and M12 left with their lines in the scheduler and retry SRAM changes, and M34 to M36 were drawn in their place | `make mutants` |
 | setup slack at 64 MHz, slow corner, before placement, each unit alone with repair buffering | no negative slack | no failing path in any unit: worst +1.70 ns (`ura_itg`), tightest `ura_ports` at +1.134 ns; hold before repair -0.274 ns and -0.241 ns at the SRAM pins of `ura_rty` and `ura_vc`, at least +0.012 ns elsewhere (see the synthesis notes) | `make -C syn synth TOP=ura_itg` (and each unit) |
-| setup slack of the whole design, before placement | no negative slack | on `a357bcf`, the RTL of this tree: 745,420 cells, no failing path after buffering, worst +0.763 ns from `s_axis_tkeep` into the stream input FIFOs (26 levels), every unit at +0.76 ns or more, worst data hold +0.075 ns at the fast corner and `rst_n` removal +0.254 ns; 30 min wall | `make synth` |
+| setup slack of the whole design, before placement | no negative slack | on `a31b656`, the RTL of this tree: 748,048 cells, no failing path after buffering, worst +1.048 ns from `s_axis_tkeep` into the stream input FIFOs (20 levels), every unit at +1.04 ns or more, worst data hold +0.077 ns at the fast corner and `rst_n` removal +0.254 ns; 31 min wall | `make synth` |
 | layout, `ura_rty` | every net routed, no DRC, no negative slack at both corners | missed after two attempts on the request-register RTL, before the falling-edge launch of the SRAM inputs. The first stopped in detailed routing with 850 violations, nearly all beside the IO pins, which were then spread over two layers per edge. The second had a global route with no overflow but was still repairing hold at the SRAM `A_DIN` pins after global routing, at -0.288 ns after 200 passes, when it was stopped; no DRC count, unrouted nets or extracted slack exist | `make pnr TOP=ura_rty` |
 | layout, `ura_lan_rx_lane` (one of the 18 receive lanes of `ura_lan`) | every net routed, no DRC, no negative slack at both corners | met on `57fb064` (the lanes RTL with the CONFIG part-follow rule): 2,273 cells, data setup +4.596 ns slow and +5.578 ns fast, data hold +0.480 ns slow and +0.198 ns fast, `rst_n` recovery +9.064 and +10.212 ns and removal +0.723 and +0.272 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_rx_lane` |
 | layout, `ura_lan_tx` | every net routed, no DRC, no negative slack at both corners | not finished: on `e2a42ee`, after global routing 18,713 instances, setup +2.647 ns and hold +0.206 ns with no overflow; stopped in detailed routing at 10,667 violations after the third iteration, when work stopped | `make pnr TOP=ura_lan_tx` |
 | layout, `ura_lan_health` | every net routed, no DRC, no negative slack at both corners | met on `7858bb2` (RTL unchanged since `e2a42ee`): 6,928 cells, data setup +4.505 ns slow and +8.321 ns fast, data hold +0.471 ns slow and +0.196 ns fast, `rst_n` recovery +7.508 and +9.644 ns and removal +0.703 and +0.259 ns, no DRC or antenna violation, no unrouted net | `make pnr TOP=ura_lan_health` |
-| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `a357bcf` (the RTL of this tree), and the same build fails as it must without reset (`+no_reset`, 6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
-| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` seed 1 passes on the `ura_top` netlist of `a357bcf` (the RTL of this tree), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (11 min wall with the builds). Earlier, each unit netlist alone passed in place of its RTL | `make gls` |
+| gate-level reset check of the whole-design netlist | every control output known after reset | 7,164 checks from X in Icarus over 398 cycles, none unknown, on the netlist of `a31b656` (the RTL of this tree), and the same build fails as it must without reset (`+no_reset`, 6,368 unknown); earlier also on the seven unit netlists and on `ura_rty` alone | `make gls-x` |
+| gate-level test of the whole-design netlist | the whole netlist passes one top-level test | `read_single` seed 1 passes on the `ura_top` netlist of `a31b656` (the RTL of this tree), every unit a netlist in both adapters, with each unit netlist's cells mapped to their functions by Yosys before Verilator (8 min 6 s wall with the seven libraries on 6 jobs). Earlier, each unit netlist alone passed in place of its RTL | `make gls` |
 | Murphi models | no error | `rty_link` 5.3 M states, `rty_pipe` 288 k states with the replay buffer's request and skid registers, no error | `make model` |
-| CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `fbba69b`, passed in 20 min 21 s wall on an 8-core machine with a whole-design synthesis running beside it for part of the time: lint 17 s wall and 40 s CPU, elab 20 and 24, test 409 and 2,529, coverage 456 and 2,504, formal and mutants side by side 319 and 2,023. The two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) is 59 minutes | `.ci/run` |
+| CI run (lint, elab, test, coverage, formal, mutants) | at most 30 minutes on 8 cores, under 100 minutes on 2 | one `.ci/run` from a fresh clone with an empty HOME on `587c45e`, passed in 19 min 4 s wall on an 8-core machine, with the Icarus reset check running beside it for 2 minutes: lint 15 s wall and 33 s CPU, elab 17 and 20, test 350 and 2,255, coverage 485 and 2,652, formal and mutants side by side 273 and 1,980. The two-core estimate (the sum over steps of the larger of wall time and CPU time / 2) is 58 minutes | `.ci/run` |
 
 ## Known issues
 
